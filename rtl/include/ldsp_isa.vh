@@ -1,5 +1,8 @@
 // Loughor-DSP instruction encodings and field positions.
 
+// Every module includes the whole table and uses a few entries.
+/* verilator lint_off UNUSEDPARAM */
+
 // SYLLABLE
 localparam integer LDSP_SYL_W = 32;
 localparam integer LDSP_SYL_STOP = 31;  // 1 ends the bundle
@@ -227,3 +230,5 @@ localparam [4:0] LDSP_CAUSE_ADDRESS = 5'd2;
 localparam [4:0] LDSP_CAUSE_TRAP = 5'd3;
 localparam [4:0] LDSP_CAUSE_ECC = 5'd4;  // uncorrectable, or correctable while replay is absent
 localparam [4:0] LDSP_CAUSE_IRQ = 5'd16;  // plus the line number
+
+/* verilator lint_on UNUSEDPARAM */

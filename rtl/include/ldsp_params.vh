@@ -1,5 +1,8 @@
 // Loughor-DSP widths, memory map, array codes and register offsets.
 
+// Every module includes the whole table and uses a few entries.
+/* verilator lint_off UNUSEDPARAM */
+
 // DATAPATH WIDTHS
 localparam integer LDSP_XLEN = 32;
 localparam integer LDSP_VLEN = 256;
@@ -105,3 +108,10 @@ localparam [11:0] LDSP_APB_INJ_MASK1 = 12'h0cc;
 localparam [11:0] LDSP_APB_INJ_ARM = 12'h0d0;
 
 localparam [31:0] LDSP_ID_VALUE = 32'h4c44_5350;  // "LDSP"
+
+// PRODUCER AVAILABILITY, first stage register holding a result
+localparam [1:0] LDSP_AVAIL_E2 = 2'd0;
+localparam [1:0] LDSP_AVAIL_E3 = 2'd1;
+localparam [1:0] LDSP_AVAIL_C = 2'd2;
+
+/* verilator lint_on UNUSEDPARAM */
