@@ -1,0 +1,85 @@
+// Scalar register file, 32 SECDED-protected words in flops.
+module ldsp_srf (
+    input clk,
+    input rst_n,
+
+    // READ PORTS
+    input  [ 29:0] srf_raddr,
+    output [191:0] srf_rdata,
+    output [  5:0] srf_rce,
+    output [  5:0] srf_rue,
+    output [ 41:0] srf_rsyn,
+
+    // WRITE PORTS
+    input [  3:0] srf_we,
+    input [ 19:0] srf_waddr,
+    input [127:0] srf_wdata
+);
+
+  `include "ldsp_params.vh"
+
+  localparam integer NREAD = 6;
+  localparam integer NWRITE = 4;
+  localparam integer CODE_W = LDSP_XLEN + LDSP_CHK32_W;
+
+  reg [CODE_W-1:0] srf_mem_q[0:LDSP_NSREG-1];
+
+  // WRITE ENCODE
+  wire [LDSP_CHK32_W*NWRITE-1:0] write_check;
+
+  genvar p;
+  generate
+    for (p = 0; p < NWRITE; p = p + 1) begin : g_write
+      ldsp_secded_enc #(
+          .K(LDSP_XLEN)
+      ) u_enc (
+          .data_i  (srf_wdata[LDSP_XLEN*p+:LDSP_XLEN]),
+          .poison_i(1'b0),
+          .check_o (write_check[LDSP_CHK32_W*p+:LDSP_CHK32_W])
+      );
+    end
+  endgenerate
+
+  // Commit never writes one register from two ports, so the port order
+  // below only settles what an illegal bundle would do.
+  integer r;
+  integer w;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (r = 0; r < LDSP_NSREG; r = r + 1) srf_mem_q[r] <= {CODE_W{1'b0}};
+    end else begin
+      for (w = 0; w < NWRITE; w = w + 1) begin
+        if (srf_we[w]) begin
+          srf_mem_q[srf_waddr[5*w+:5]] <= {
+            write_check[LDSP_CHK32_W*w+:LDSP_CHK32_W], srf_wdata[LDSP_XLEN*w+:LDSP_XLEN]
+          };
+        end
+      end
+    end
+  end
+
+  // READ DECODE
+  generate
+    for (p = 0; p < NREAD; p = p + 1) begin : g_read
+      wire [CODE_W-1:0] word = srf_mem_q[srf_raddr[5*p+:5]];
+      // Reads never write back, so the corrected check bits are dropped.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [LDSP_CHK32_W-1:0] corrected_check;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      ldsp_secded_dec #(
+          .K(LDSP_XLEN)
+      ) u_dec (
+          .data_i (word[LDSP_XLEN-1:0]),
+          .check_i(word[CODE_W-1:LDSP_XLEN]),
+          .syn_o  (srf_rsyn[LDSP_CHK32_W*p+:LDSP_CHK32_W]),
+          .ce_o   (srf_rce[p]),
+          .ue_o   (srf_rue[p]),
+          .data_o (srf_rdata[LDSP_XLEN*p+:LDSP_XLEN]),
+          .check_o(corrected_check)
+      );
+    end
+  endgenerate
+
+endmodule
