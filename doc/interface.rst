@@ -1,0 +1,572 @@
+Loughor-DSP core interface
+==========================
+
+The core (``ldsp_core``) is seen from outside through five groups of ports:
+a 64-bit AXI4 slave that gives DMA access to both tightly coupled memories,
+a 32-bit APB slave for control and status, eight interrupt lines, the halt and
+run lines, and three status outputs. One clock (``clk``, 64 MHz) runs the
+whole block and one active-low asynchronous reset (``rst_n``) resets all of
+it. The program that runs on the core is loaded into the program TCM over AXI
+while the core is halted.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 10 62
+
+   * - Port
+     - Dir
+     - Width
+     - Function and timing
+   * - ``clk``
+     - in
+     - 1
+     - Clock for the core, AXI and APB
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous assertion, release synchronous to ``clk``
+   * - ``s_axi_awid``
+     - in
+     - AXI_ID_W
+     - Write ID (parameter AXI_ID_W, default 4), returned on ``s_axi_bid``
+   * - ``s_axi_awaddr``
+     - in
+     - 32
+     - Write byte address
+   * - ``s_axi_awlen``
+     - in
+     - 8
+     - Beats minus one
+   * - ``s_axi_awsize``
+     - in
+     - 3
+     - Bytes per beat, 2^awsize, at most 8
+   * - ``s_axi_awburst``
+     - in
+     - 2
+     - FIXED, INCR or WRAP
+   * - ``s_axi_awvalid``, ``s_axi_awready``
+     - in, out
+     - 1, 1
+     - Write address handshake
+   * - ``s_axi_wdata``
+     - in
+     - 64
+     - Write data
+   * - ``s_axi_wstrb``
+     - in
+     - 8
+     - Byte strobes
+   * - ``s_axi_wlast``
+     - in
+     - 1
+     - Last beat of the burst
+   * - ``s_axi_wvalid``, ``s_axi_wready``
+     - in, out
+     - 1, 1
+     - Write data handshake
+   * - ``s_axi_bid``, ``s_axi_bresp``
+     - out
+     - AXI_ID_W, 2
+     - Write response, one per burst
+   * - ``s_axi_bvalid``, ``s_axi_bready``
+     - out, in
+     - 1, 1
+     - Write response handshake
+   * - ``s_axi_arid``, ``s_axi_araddr``, ``s_axi_arlen``, ``s_axi_arsize``,
+       ``s_axi_arburst``
+     - in
+     - AXI_ID_W, 32, 8, 3, 2
+     - Read address, as for writes
+   * - ``s_axi_arvalid``, ``s_axi_arready``
+     - in, out
+     - 1, 1
+     - Read address handshake
+   * - ``s_axi_rid``, ``s_axi_rdata``, ``s_axi_rresp``, ``s_axi_rlast``
+     - out
+     - AXI_ID_W, 64, 2, 1
+     - Read data, one response per beat
+   * - ``s_axi_rvalid``, ``s_axi_rready``
+     - out, in
+     - 1, 1
+     - Read data handshake
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1
+     - APB control
+   * - ``paddr``
+     - in
+     - 12
+     - Register byte offset
+   * - ``pwdata``, ``prdata``
+     - in, out
+     - 32
+     - Write and read data
+   * - ``pready``
+     - out
+     - 1
+     - Always 1, so every transfer takes two cycles
+   * - ``pslverr``
+     - out
+     - 1
+     - Error response, valid with ``pready`` in the access phase
+   * - ``irq_i``
+     - in
+     - 8
+     - Level-sensitive interrupt lines, asynchronous
+   * - ``halt_i``
+     - in
+     - 1
+     - Halt request while high, asynchronous
+   * - ``run_i``
+     - in
+     - 1
+     - A rising edge starts or resumes a halted core, asynchronous
+   * - ``err_irq_o``
+     - out
+     - 1
+     - Error interrupt, the sticky STATUS.ERRIRQ bit
+   * - ``halted_o``
+     - out
+     - 1
+     - The core is halted (STATUS.HALTED)
+   * - ``fatal_o``
+     - out
+     - 1
+     - Fatal halt (STATUS.FATAL)
+
+Inputs are sampled on the rising edge of ``clk``. ``irq_i``, ``halt_i`` and
+``run_i`` pass through two-flop synchronizers and may change at any time, so
+they act two to three cycles after they change. Every other input must meet
+setup and hold to ``clk``. Outputs change only after a rising edge of
+``clk``, except ``pready``.
+
+Reset
+-----
+
+Reset asserts asynchronously when ``rst_n`` goes low and must be released
+synchronously with ``clk``. While ``rst_n`` is low:
+
+* every AXI ready and valid output is low, so no AXI transfer is accepted;
+* ``pready`` stays 1, but APB writes are ignored and reads return 0 without
+  PSLVERR;
+* ``halted_o`` is 1 and ``err_irq_o`` and ``fatal_o`` are 0.
+
+Reset halts the core, clears the pipeline, the store buffer, all control
+registers, the error log, the trap record, the error counters and the
+performance counters, and sets BOOT to 0. The scalar registers, vector
+registers and accumulators are cleared to zero with valid check bits. The
+contents of both TCMs are not changed and are undefined after power-up, so
+software writes every word before reading it. The synchronizers clear to 0, so
+``run_i`` held high through reset counts as a rising edge after reset and
+starts the core.
+
+The cycle after ``rst_n`` is released is an ordinary cycle. An AXI address
+or an APB transfer presented in that cycle is handled normally.
+
+Run and halt
+------------
+
+After reset the core is halted. A run request (a write of 1 to CTRL.RUN, or a
+rising edge of ``run_i``) starts it at the address in BOOT. A halt request (a
+write of 1 to CTRL.HALT, or ``halt_i`` high) stops it between bundles. The
+bundle that would have committed next does not commit, and its PC becomes the
+committed PC. The HALT instruction also halts the core, after it has
+committed, with the committed PC at its successor. A later run request
+resumes at the committed PC. Run requests are ignored while the core is
+running, while ``halt_i`` is high and after a fatal halt. A write with both
+CTRL bits set halts.
+
+While halted, the core fetches nothing and commits nothing, and CYCLES does
+not count. AXI and APB work as usual, so programs and data are loaded while
+the core is halted. A halt request waits while a replay is in progress until
+the replayed bundle commits or traps.
+
+A fatal halt (a trap raised before the first bundle of a trap handler has
+committed) sets STATUS.FATAL, ``fatal_o`` and ERRIRQ, and only reset clears
+it.
+
+APB registers
+-------------
+
+Every transfer completes in its access phase without wait states. A read of
+an offset not listed below, or of a register of a feature not built yet,
+returns PSLVERR with PRDATA 0. A write to such an offset or to a read-only
+register returns PSLVERR and has no effect. Write-only registers read as 0
+without error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 12 10 52
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x4C445350
+     - Block identifier ("LDSP")
+   * - 0x004
+     - CTRL
+     - WO
+     - 0
+     - bit 0 RUN (start or resume a halted core), bit 1 HALT (halt between
+       bundles). Each bit acts once when written as 1.
+   * - 0x008
+     - STATUS
+     - RO
+     - 0x1
+     - bit 0 HALTED, bit 1 FATAL, bit 2 ERRIRQ (the level of ``err_irq_o``),
+       bit 3 IN_TRAP_ENTRY (a trap has been taken and the handler's first
+       bundle has not committed)
+   * - 0x00c
+     - BOOT
+     - RW
+     - 0
+     - bits 14:2 start PC for the first run after reset, bits 1:0 read 0
+   * - 0x010
+     - PC
+     - RO
+     - 0
+     - bits 14:0 committed PC
+   * - 0x014
+     - IRQ
+     - RO
+     - 0
+     - bits 7:0 synchronized ``irq_i``
+   * - 0x020
+     - ELOG_INFO
+     - RO
+     - 0
+     - bit 0 VALID, bit 1 OVERFLOW, bit 2 UE, bits 7:4 ARRAY, bits 10:8
+       SOURCE, bits 13:12 SLOT, bits 23:16 SYNDROME
+   * - 0x024
+     - ELOG_ADDR
+     - RO
+     - 0
+     - location of the error (see below)
+   * - 0x028
+     - ELOG_PC
+     - RO
+     - 0
+     - bits 14:0 PC of the bundle, 0 for an event with no bundle
+   * - 0x02c
+     - ELOG_CLR
+     - WO
+     - 0
+     - bit 0 clears ELOG VALID and OVERFLOW, bit 1 clears the trap record,
+       bit 2 clears ERRIRQ
+   * - 0x030
+     - TREC_INFO
+     - RO
+     - 0
+     - as ELOG_INFO, for the trap record
+   * - 0x034
+     - TREC_ADDR
+     - RO
+     - 0
+     - as ELOG_ADDR
+   * - 0x038
+     - TREC_PC
+     - RO
+     - 0
+     - as ELOG_PC
+   * - 0x040 + 4a
+     - ERRCNT[a]
+     - RW
+     - 0
+     - events logged for array a (0 to 9), saturating at 0xFFFFFFFF. A write
+       of any value clears it.
+   * - 0x080
+     - CYCLES
+     - RW
+     - 0
+     - cycles while not halted. A write clears it.
+   * - 0x084
+     - BUNDLES
+     - RW
+     - 0
+     - committed bundles. A write clears it.
+   * - 0x088
+     - MACBUSY
+     - RW
+     - 0
+     - cycles in which a MAC-slot operation leaves E1. A write clears it.
+   * - 0x08c
+     - STALLS
+     - RW
+     - 0
+     - cycles, while running, in which issue stalls or E1 holds. A write
+       clears it.
+   * - 0x090
+     - REPLAYS
+     - RW
+     - 0
+     - replays. A write clears it. It stays 0 while replay is not built.
+   * - 0x0a0, 0x0a4
+     - SCRUB_CTRL, SCRUB_STAT
+     - none
+     -
+     - scrubber, not built yet: PSLVERR
+   * - 0x0c0 to 0x0d0
+     - INJ_ARRAY, INJ_INDEX, INJ_MASK0, INJ_MASK1, INJ_ARM
+     - none
+     -
+     - error injection, not built yet: PSLVERR
+
+CYCLES, BUNDLES, MACBUSY, STALLS and REPLAYS wrap modulo 2^32. MACBUSY over
+CYCLES gives the MAC-slot utilisation of a kernel.
+
+Error log and trap record
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every detected error is an event with the fields below. Each event writes the
+error log (ELOG) and increments ERRCNT of its array. If ELOG VALID was already
+set, OVERFLOW is set as well, and the new event overwrites the other fields.
+An event that causes a precise ECC trap also writes the trap record (TREC).
+TREC is written only when its VALID bit is clear. A trap while it is set only
+sets TREC OVERFLOW, so the first trap's record is kept until software clears
+it. ELOG and TREC are also readable by MFC.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - ARRAY
+     - Name
+     - Array
+   * - 0
+     - NONE
+     - no array (a fatal halt)
+   * - 1
+     - PTCM
+     - program TCM, and program words in the fetch buffer (they carry the
+       program TCM's own check bits, so an error found in a fetched word is
+       logged as PTCM wherever the flip happened)
+   * - 2
+     - FBUF
+     - fetch buffer, used as an injection target only
+   * - 3
+     - PIPE
+     - parity of the decoded bundle and PC pipeline registers
+   * - 4
+     - SRF
+     - scalar registers
+   * - 5
+     - VRF
+     - vector registers
+   * - 6
+     - ACC
+     - accumulators
+   * - 7
+     - DTCM
+     - data TCM
+   * - 8
+     - STBUF
+     - store buffer
+   * - 9
+     - CTRL
+     - committed PC, loop and control registers
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 15 75
+
+   * - SOURCE
+     - Name
+     - Found by
+   * - 0
+     - FETCH
+     - decode of a fetched word
+   * - 1
+     - OPERAND
+     - a register or accumulator read
+   * - 2
+     - LOAD
+     - a data read of a bundle (load, or the check read of a sub-word store)
+   * - 3
+     - DRAIN
+     - the store drain
+   * - 4
+     - DMA
+     - an AXI access
+   * - 5
+     - SCRUB
+     - the scrubber (not built yet)
+   * - 6
+     - REPAIR
+     - a repair after replay (not built yet)
+   * - 7
+     - CHECK
+     - the commit checks (parity, PC successor, control register code)
+
+ELOG_ADDR holds the byte address of the failing 32-bit data word or 64-bit
+program word, the register index for the scalar file, index*8 + granule for
+the vector file, index*16 + lane for the accumulators, and the entry index
+for the store buffer. It is 0 for PIPE, CTRL and NONE. SLOT is the slot whose
+read or fetch failed (0 SB, 1 LS, 2 VM, 3 VA). A fetch error logs the slot of
+syllable 0, and an event with no bundle logs 0. The syndrome is the code's own
+width (7 or 8 bits) in the low bits.
+
+ERRIRQ is set by every event that has no bundle to trap and is uncorrectable:
+a drain that finds an uncorrectable word, an uncorrectable DMA read, a DMA
+partial write that wrote poison, an uncorrectable store-buffer entry, and a
+fatal halt. It stays set until ELOG_CLR bit 2 is written. Correctable events
+and precise traps do not set it.
+
+When a register update and a clear from APB fall in the same cycle, the clear
+is applied first and the event second. An event is therefore never lost: the
+log stays VALID and a counter holds 1.
+
+AXI port
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 25 40
+
+   * - Address range
+     - Target
+     - Word
+   * - 0x0000_0000 to 0x0000_FFFF
+     - data TCM, 64 KiB
+     - two 32-bit code words per beat
+   * - 0x0002_0000 to 0x0002_7FFF
+     - program TCM, 32 KiB
+     - one 64-bit code word per beat
+   * - any other address
+     - none
+     - DECERR
+
+Both address ranges start on a 4 KiB boundary, and an AXI burst never crosses
+one, so every burst lies entirely in one target or entirely outside. The port
+supports INCR, FIXED and WRAP bursts of up to 256 beats, narrow transfers
+(``awsize`` and ``arsize`` of 0 to 3) and unaligned start addresses, with
+beat addresses and byte lanes as AXI4 defines them. Data is little-endian, as
+in the core. A size above 3 answers SLVERR for the whole burst.
+
+Writes follow the strobes. For the data TCM each 32-bit word is handled on its
+own: a word with all four strobes set is written directly, a word with some
+strobes set is written by read-modify-write, and a word with none is not
+touched. For the program TCM the 64-bit word is written directly when all
+eight strobes are set and by read-modify-write otherwise. A read-modify-write
+corrects the word it reads, merges the new bytes, re-encodes and writes, and
+holds the bank from the read to the write so that nothing else can land in
+between.
+
+Reads always read whole 64-bit words. A correctable error is corrected in the
+returned data, logged (source DMA) and the beat answers OKAY. An uncorrectable
+word answers SLVERR on that beat, its data is not valid, and the event is
+logged and sets ERRIRQ. The write response of a burst is SLVERR if any beat
+wrote poison, DECERR if the burst was outside both targets, and OKAY
+otherwise. Write data of a DECERR burst is accepted and discarded, and DECERR
+read beats return 0.
+
+Each channel handles its bursts in the order their addresses were accepted,
+and responses return in that order whatever their IDs. The read and write
+channels are independent, and there is no ordering between them.
+
+Every DMA beat must wait for its bank no more than 16 cycles, and the port
+must sustain at least a quarter of 512 MB/s (128 MB/s) under continuous
+unaligned vector traffic from the core.
+
+The poison rule
+~~~~~~~~~~~~~~~
+
+One rule covers every read-modify-write, whether a store drain of a partial
+word, a partial DMA write or a repair. When its read is uncorrectable, the new
+bytes are merged into the data as read, and the word is written with check
+bits encode(data) XOR P (the poison code, defined with the SECDED code in the
+instruction set specification). The event is logged and sets ERRIRQ, and a
+DMA write answers SLVERR. A poisoned word then reads as uncorrectable from
+every path: a core load traps precisely, a DMA read answers SLVERR, and a
+later read-modify-write poisons it again. Only a full-word write (a store or a
+DMA write that covers every byte of the code word) replaces it with a clean
+code word. The scrubber leaves an uncorrectable word unchanged.
+
+A sub-word store reads the words it partly overwrites while it executes, as a
+load does. If that read is uncorrectable the store traps precisely and writes
+nothing. The merge at drain time uses a fresh read, so DMA data written to the
+other bytes of the word in between is kept.
+
+Requests that meet
+------------------
+
+The store buffer, the DMA port, the core, the scrubber and the repair
+sequences share the banks of both TCMs. Each data TCM bank grants one
+requester per cycle in this order: a read-modify-write already holding the
+bank, a repair, a DMA beat that lost the bank in the previous cycle, the store
+drain when the buffer is full or its oldest committed entry has waited eight
+cycles (a promoted drain), the core access in E1, a DMA beat, the store drain,
+and the scrubber. The outcomes seen at the ports follow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Requests
+     - Outcome
+   * - A core load and a DMA write on one word in one cycle
+     - The bank arbiter orders them. The core access in E1 ranks above a
+       fresh DMA beat, so the load returns the old value, but a DMA beat that
+       already lost once ranks above the load, which then returns the new
+       value. Software must treat the order as free.
+   * - A committed store not yet drained and a DMA read of its word
+     - DMA does not see the store buffer. The read returns the value before
+       the store, which becomes visible to DMA when it drains.
+   * - A store drain and a DMA write on one word
+     - A promoted drain goes first, otherwise the DMA beat goes first. A
+       DMA beat that lost once goes ahead of either. Bytes written by both
+       end with the later writer's value, and bytes written by only one keep
+       that one's value.
+   * - A core load after an older store to the same bytes
+     - The load waits until the store has drained, so it sees the store.
+   * - A sub-word store and a DMA write to other bytes of its word
+     - Both sets of bytes are kept, because the drain merges into the word as
+       read at drain time.
+   * - The scrubber, a DMA write and a draining store on one bank word in one
+       cycle
+     - The DMA write and the drain are ordered as above, and the scrubber goes
+       last. It rewrites the word only if its own read, made while it holds
+       the bank, still shows a correctable error, so it never undoes either
+       write. The scrubber is not built yet.
+   * - A repair and any other write on one word
+     - The repair re-reads, corrects and writes while holding the bank, and
+       writes only if its read still shows a correctable error. Data kept
+       from the original read is never written. Repair is not built yet.
+   * - A DMA read and a DMA write on one word
+     - The channels are independent and the order is free. Each 32-bit data
+       word and each 64-bit program word is read whole, either old or new.
+   * - Two DMA writes on one word
+     - Applied in the order their bursts were accepted.
+   * - A DMA write to program words that the core is fetching
+     - DMA writes are not coherent with the fetch buffer. The core executes
+       the new code only when it reaches it through a taken branch, jump,
+       RFT, trap entry or run request after the write response. Software
+       branches after such a write.
+   * - A DMA beat and a fetch on one program TCM bank
+     - A read-modify-write holding the bank goes first, then a replay's
+       redirect fetch, then a repair, a DMA beat that lost twice, a redirect
+       fetch, a DMA beat that lost once, a sequential fetch, a fresh DMA beat
+       and the scrubber. While a replay refetches, DMA waits for the replayed
+       bundle's lines.
+   * - An APB clear and a logged event in one cycle
+     - The clear applies first, then the event (see above).
+   * - CTRL.RUN and a halt request together
+     - The halt wins.
+
+Features not built yet
+----------------------
+
+The design above specifies replay and repair of correctable errors, the
+scrubber and error injection. They are not built yet. Until replay exists a
+correctable error in a bundle traps with cause ECC and writes TREC, REPLAYS
+reads 0, and a correctable DMA read is corrected in the returned data but the
+stored word is not rewritten. The scrubber and injection registers answer
+PSLVERR.
