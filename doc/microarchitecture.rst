@@ -1,0 +1,300 @@
+Loughor-DSP microarchitecture
+=============================
+
+The core is an in-order eight-stage pipeline that issues one bundle per cycle.
+No architectural state changes before the commit stage (C) has resolved every
+check on a bundle, and every stored value carries SECDED or parity. These
+notes describe how the units meet the instruction set and interface
+specifications.
+
+Pipeline
+--------
+
+::
+
+                 redirect (taken branch, loop setup) from R
+        +---------------------------------------------------------+
+        |                                                         |
+        v                                                         |
+   +---------+   +---------+   +---------+   +---------+          |
+   |   F1    |-->|   F2    |-->|    D    |-->|    R    |----------+
+   | next PC |   | fetch   |   | align   |   | issue   |
+   | PTCM    |   | buffer  |   | decode  |   | srf vrf |
+   | request |   | 4 lines |   | ECC det |   | forward |
+   +---------+   +---------+   +---------+   +---------+
+        ^             ^                           |
+        |             | line data                 v
+        |        +---------+              +---------------+   +-----------+
+        |        |  PTCM   |<----AXI----->|  E1  E2  E3   |-->|     C     |
+        |        | 2 banks |              | SB  LS  VM VA |   | checks,   |
+        |        +---------+              +---------------+   | commit    |
+        |                                   |    ^            +-----------+
+        |                                   v    |                  |
+        |                            +---------------+              |
+        |                            | store buffer  |   drain      |
+        |                            | DTCM 16 banks |<-------------+
+        |                            +---------------+              |
+        |            squash, restart PC, committed loop state       |
+        +-----------------------------------------------------------+
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - F1
+     - next fetch PC, program TCM request and arbitration (one line, or the
+       target line and the next after a redirect)
+   * - F2
+     - program TCM data with check bits captured into the fetch buffer
+   * - D
+     - bundle extraction at the aligner PC, SECDED detection on the fetched
+       words, decode, legality, parity over the decoded bundle and PC
+   * - R
+     - scoreboard, whole-bundle issue, register reads with detection,
+       forwarding, branch and loop-setup resolution
+   * - E1
+     - scalar ALU, AGU, vector ALU first stage, MAC operand select and partial
+       products, data TCM address and bank request
+   * - E2
+     - MAC products and accumulator read, vector ALU second stage, bank data
+       with detection
+   * - E3
+     - accumulate and read-out, load alignment
+   * - C
+     - every check resolves, then the bundle commits whole or not at all
+
+Each stage register is named by its stage suffix (``_f1`` to ``_c``), so
+``x_r`` is the D to R register that is valid during R. Issue gives every
+bundle a 3-bit tag that travels with it to C.
+
+Advance and hold
+----------------
+
+There are two stall points. Issue stalls in R (``iss_stall_r``) when a source
+is not ready, and the load-store unit holds E1 (``ls_hold_e1``). The stages
+advance as follows:
+
+* E1 loads from R when E1 is not held, and gets a bubble when R is empty or
+  stalled.
+* E2 loads from E1 when E1 is not held, and otherwise gets a bubble.
+* E3 and C always load.
+* A squash from C (``cm_squash``, one cycle) empties every stage from F1 to
+  E3, discards store-buffer entries not yet committed, clears the scoreboard,
+  and restarts fetch at ``cm_restart_pc`` with the committed loop state.
+
+E1 holds when a memory access in it:
+
+* does not have all its banks granted,
+* overlaps an older store-buffer entry that has not drained, or
+* is a store that finds no free store-buffer entry.
+
+An access that holds for an overlap or a full buffer requests no banks until
+that reason clears. The address and bank set are latched in the first E1
+cycle, so a hold never recomputes them.
+
+Forwarding by producer identity
+-------------------------------
+
+A hold opens bubbles between a producer and its consumer, so the distance
+between them in stages says nothing about where the value is. The scoreboard
+therefore keeps, for every scalar, vector and accumulator register, the tag
+of the youngest in-flight producer. At every consuming point and in every
+cycle, forwarding picks the stage register whose tag and write port match
+that producer, or the register file when no producer is in flight.
+
+* R consumers (branch operands, JR and CALLR target, LOOP count) see
+  ``iss_sop_r``.
+* E1 operand registers recapture every forwarded or committed value for their
+  sources while E1 holds, so a value survives the hold even when its
+  producer commits during it.
+* The E2 accumulator read takes the value from the C register when the
+  producer's tag sits in C, and from the file otherwise.
+* The E3 accumulate and read-out take the C-register value when the producer
+  is in C at that time, and the value captured in E2 otherwise. This is why
+  a MAC chain on one accumulator never stalls.
+
+A register read whose value a forward replaced raises no error and logs
+nothing, because the bad value is never used.
+
+Register availability and the resulting stalls are listed with the
+instruction set.
+
+Store buffer
+------------
+
+Stores enter an eight-entry buffer in E1 as code words with byte masks. Four
+entries cover stores between E1 and C and the rest hold committed stores
+waiting to drain. An entry is marked committed when its bundle commits and is
+discarded on a squash.
+
+* The address and masks of each entry carry their own SECDED code and are
+  corrected at drain. An entry whose address syndrome is not zero counts as
+  overlapping every access, so a flipped address bit cannot let a younger
+  load miss it.
+* The valid and committed flags and the buffer pointers are triplicated and
+  voted. The three copies sit in a kept wrapper (``ldsp_tmr_reg``) so that
+  synthesis cannot merge them.
+* Committed entries drain in order, and each entry drains in one grant of
+  all its banks. Full words are written directly. A partial word is read,
+  corrected, merged with the new bytes, re-encoded and written while the bank
+  is held. An uncorrectable read there writes poison.
+
+There is no store-to-load forwarding. A load or sub-word store that overlaps
+an older entry holds in E1 until that entry has drained. A sub-word store also
+reads its partial words in E1 exactly as a load does, so an uncorrectable
+target word traps the store precisely.
+
+Bank and port arbitration
+-------------------------
+
+Each data TCM bank grants one requester per cycle:
+
+#. a read-modify-write already holding the bank,
+#. a repair sequence,
+#. a DMA beat that lost the bank in the previous cycle,
+#. the store drain when the buffer is full or its oldest committed entry has
+   waited eight cycles,
+#. the core access in E1,
+#. a DMA beat,
+#. the store drain,
+#. the scrubber.
+
+The core access and the drain are granted whole or not at all. A DMA beat
+therefore loses a bank at most once to the core or the drain.
+
+Each program TCM bank (even and odd lines) grants:
+
+#. a read-modify-write already holding the bank,
+#. the redirect fetch of a replay,
+#. a repair sequence, which starts only after the replay's redirect fetch has
+   been granted,
+#. a DMA beat that lost twice,
+#. a redirect fetch,
+#. a DMA beat that lost once,
+#. a sequential fetch,
+#. a DMA beat,
+#. the scrubber.
+
+The replay's fetch ranks above the repair because a repair first would push a
+replay past its cycle budget. DMA and the scrubber stay off the program TCM
+from the start of a replay until the replayed bundle's lines are in.
+
+Fetch and loop counts
+---------------------
+
+A sequential fetch reads one 128-bit line. A redirect reads the target line
+and the next one in the same cycle from the even and odd banks, so a bundle
+that crosses a line costs nothing extra. The fetch buffer holds four lines
+with their check bits, and the aligner extracts the bundle at its PC across
+a line boundary. If the aligner's PC is neither in the buffer nor in flight,
+fetch restarts at the aligner's PC, so fetch can never hang.
+
+Four copies of each loop count exist, because fetch runs ahead of the
+pipeline:
+
+* Fetch keeps a count. When it fetches the line that holds the loop end with
+  more iterations left, it redirects to the loop start next. It does this
+  only when its own path entered that line at or before the loop-end bundle.
+  A branch into the loop-end line past the end bundle must not loop back,
+  because the aligner never will.
+* The aligner keeps a second count and steps from the end of the loop-end
+  bundle to the start bundle. It marks the bundle with ``fe_lpback_d`` and
+  ``fe_lpend_d``.
+* R keeps a third count, updated when a loop-end bundle issues without a
+  taken transfer. A redirect from R reloads the fetch and aligner counts from
+  it, because fetch may already have counted several iterations that the
+  redirect discards. Reloading from the committed count would be wrong here,
+  because an older loop-end bundle may still be in flight.
+* C holds the committed count, updated when the loop-end bundle commits. A
+  squash reloads the other three from it.
+
+The committed PC and the control registers (loops, AGU, trap state) are held
+as SECDED code words, logged as array CTRL. C also checks that every bundle's
+PC equals the successor derived from committed state: the end of the last
+committed bundle, its taken transfer and the committed loop registers. A
+mismatch is handled like a parity error. An upset in the fetch PC or in a
+front-end count therefore causes a refetch rather than an early loop exit.
+
+Commit checks
+-------------
+
+Every bundle reaches C with its fetch, operand and data-read error flags,
+its exception flags and the parity of its pipeline copies. C resolves them in
+one cycle, in this order:
+
+#. parity mismatch or PC check failure: squash and refetch from the
+   committed PC, logged as PIPE or CTRL with source CHECK,
+#. ECC error in a fetched word (the first failing word decides),
+#. ECC error in an operand read, then in a data read,
+#. illegal bundle, address exception, TRAP,
+#. halt request, then enabled interrupt, taken before the bundle,
+#. commit of every register, accumulator, control-register and loop update,
+   the store-buffer entries and the committed PC.
+
+A correctable error in a fetched word or an operand read makes C ignore the
+bundle's data-read errors and any error in a later fetched word. Those are
+secondary errors: a corrected address register or an earlier fetched word may
+have sent the access to an address that was never meant to be read.
+
+Replay and repair
+-----------------
+
+Replay is not built yet. Until it is, a correctable error traps with cause
+ECC exactly as an uncorrectable one does, and writes the trap record. The
+sequence below is what the commit unit will do.
+
+* Cycle t: C finds a correctable error. The bundle and all younger ones are
+  squashed, the event is logged, REPLAYS counts, and interrupts and halt
+  requests are held.
+* Cycle t + 1: fetch restarts at the bundle's PC with a two-line redirect
+  read, without waiting for any repair. For an error in a fetched word, the
+  corrected word is kept with its address from D, and the fetch buffer
+  substitutes it for the flagged word when the replay fetch brings that line
+  in.
+* From t + 1: every flagged word is repaired. A repair is an atomic
+  re-read, correct and write that holds the bank or port, and it writes only
+  if the re-read still shows a correctable error. Data kept from the original
+  read is never written into an array. The data TCM is repaired through the
+  bank arbiter (done by t + 3), the program TCM through its port after the
+  replay fetch has been granted, and the register files through a repair
+  access while the pipeline is empty, before the replayed bundle reaches R
+  at t + 4.
+* Cycle t + 8: the replayed bundle reaches C. If a repair read found the word
+  uncorrectable (a second upset), the bundle traps instead. The interrupt and
+  halt hold ends when the replayed bundle commits or traps.
+
+Cycle budgets
+-------------
+
+These are estimates from reading the design, not results of simulation or
+synthesis.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 20 45
+
+   * - Budget
+     - Estimate
+     - Basis
+   * - Taken branch, J, CALL, JR, CALLR, loop setup
+     - 2 cycles
+     - resolved in R at t, program TCM address in the same cycle, target in
+       R at t + 3
+   * - Correctable error on any read
+     - 8 cycles (specification's limit 12)
+     - detected at t, refetch at t + 1, replayed bundle in C at t + 8; a
+       read-modify-write already holding a bank can add up to 3
+   * - DMA beat waiting for a bank
+     - about 4 cycles (specification's limit 16)
+     - a beat loses at most once to the core or the drain, then waits only
+       for a read-modify-write holding the bank or a repair
+   * - MAC-slot use in the 32-tap complex FIR
+     - 97 % (specification's target 85 %)
+     - 64 output blocks of 64 MAC operations and two read-outs, with loads
+       three bundles ahead and hardware loops removing the branches
+
+The R-stage path (register read, forward, compare, next-PC select and program
+TCM address setup) is the longest control path and must be confirmed by
+synthesis early.
