@@ -1,0 +1,159 @@
+Loughor-DSP design review
+=========================
+
+The architecture was reviewed against the requirements by working concrete
+cases through it. Every finding below has a failing case and a fix now in the
+specification. DR-1 to DR-12 came from the review of the first architecture,
+and DR-13 to DR-18 from the review of the changes that followed. The last
+column names the test or run that covers each one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 37 8 30 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - A load whose base register arrives by forward from C holds one cycle
+       in E1 because DMA wins its bank. Next cycle the producer has committed,
+       no stage holds the value, and the load uses the stale R-stage read.
+     - high
+     - E1 operand registers recapture every forwarded or committed value
+       while E1 holds, and the address and bank set are latched in the first
+       E1 cycle.
+     - no test yet
+   * - DR-2
+     - A taken branch in a one-line loop discards fetched copies of the line
+       but not the decrements fetch made for them, so fetch leaves the loop
+       early while the aligner loops back.
+     - high
+     - R keeps a third count, updated when a loop-end bundle issues, and a
+       redirect from R reloads the fetch and aligner counts from it.
+     - no test yet
+   * - DR-3
+     - The scrubber reads a program word, DMA writes it, and the scrubber
+       writes the old value back with valid check bits.
+     - high
+     - Every program TCM read-modify-write holds the bank from read to
+       write, and the scrubber writes only a word it found correctable.
+     - no test yet
+   * - DR-4
+     - Back-to-back odd-halfword vector stores drain at one per three cycles
+       but arrive at one per cycle, and the store buffer overflows.
+     - high
+     - A store holds in E1 while no entry is free, and the buffer has eight
+       entries.
+     - no test yet
+   * - DR-5
+     - A branch to a line-crossing bundle needs a second fetch and costs
+       three cycles, and a two-bundle loop over three lines loses a cycle per
+       iteration.
+     - high
+     - Even and odd line banks, and every redirect reads the target line and
+       the next in one cycle.
+     - no test yet
+   * - DR-6
+     - A MAC holds one cycle in E1 behind a MAC on the same accumulator. It
+       reads the file in E2 before the older MAC commits, and in E3 the
+       forward finds a bubble, so the older products are lost.
+     - high
+     - Forwarding by producer identity at E1, the E2 accumulator read and
+       the E3 accumulate, and the E2 read also takes the value in C.
+     - no test yet
+   * - DR-7
+     - A load reads a word with one flipped bit, DMA then writes the word,
+       and a repair from the data kept with the bundle writes the old value
+       back. The same happens for a DMA-read rewrite racing a drain, a
+       program word kept from D, and a forwarded accumulator.
+     - high
+     - A repair re-reads, corrects and writes while holding the bank, and
+       writes only if the re-read is still correctable. Kept data is never
+       written, and a read replaced by a forward raises no error.
+     - no test yet
+   * - DR-8
+     - A flipped address bit in a committed store-buffer entry lets a
+       younger load to the original address miss the overlap and read the
+       old value, and parity cannot say which word to poison.
+     - high
+     - SECDED on entry address and masks, an entry with a non-zero address
+       syndrome overlaps everything, and the flags and pointers are
+       triplicated and voted.
+     - no test yet
+   * - DR-9
+     - After a drain poisons a word, a partial DMA write or a scrubber
+       rewrite re-encodes it, and garbage becomes a valid code word.
+     - high
+     - One poison rule for every read-modify-write, the scrubber leaves an
+       uncorrectable word alone, and poison stays uncorrectable after one
+       more flip.
+     - no test yet
+   * - DR-10
+     - A program TCM correctable error repairs first and refetches at
+       t + 4, so a line-crossing bundle or a DMA read-modify-write pushes
+       the replayed commit past t + 12.
+     - high
+     - Refetch at t + 1, the fetch buffer substitutes the corrected word,
+       the repair follows, and DMA and the scrubber stay off the port until
+       the replayed lines are in.
+     - no test yet (replay not built)
+   * - DR-11
+     - A second upset makes the replayed bundle trap, and the interrupt and
+       halt hold waits for a commit that never comes.
+     - medium
+     - The hold ends when the replayed bundle commits or traps.
+     - no test yet (replay not built)
+   * - DR-12
+     - A DMA beat can lose every cycle to a promoted drain, and loop-back
+       redirects can starve DMA on the program TCM, breaking the 16-cycle
+       bound.
+     - medium
+     - A DMA beat that lost once ranks above the promoted drain, and on the
+       program TCM a beat that lost twice ranks above a redirect fetch.
+     - no test yet
+   * - DR-13
+     - The front-end loop counts, fetch PC and committed PC are unprotected,
+       so an upset in the aligner's count exits a loop early and no check
+       sees it.
+     - high
+     - The committed PC and control registers are SECDED code words, and C
+       checks every bundle's PC against the successor derived from
+       committed state.
+     - no test yet
+   * - DR-14
+     - A correctable error in an address register or an earlier fetched word
+       is overtaken by an uncorrectable error in a data read or a later word
+       at an address never meant to be read.
+     - medium
+     - Such secondary errors are ignored and the correctable one is handled.
+     - no test yet
+   * - DR-15
+     - Synthesis merges the identical triplicated store-buffer flags, so one
+       upset defeats the vote.
+     - high
+     - The copies sit in a kept wrapper (``ldsp_tmr_reg``), and an injection
+       check on the netlist confirms three copies remain.
+     - no test yet
+   * - DR-16
+     - A branch out of a loop into the loop-end line past the end bundle
+       makes fetch loop back while the aligner never does, and fetch hangs.
+     - high
+     - Fetch loops back only when its path entered that line at or before
+       the loop-end bundle, and restarts at the aligner's PC on a miss.
+     - no test yet
+   * - DR-17
+     - A program TCM repair ranked above the replay's redirect fetch pushes
+       the replay cost past 12 cycles.
+     - medium
+     - The replay's redirect fetch ranks above the repair, which starts after
+       that fetch is granted.
+     - no test yet (replay not built)
+   * - DR-18
+     - A later logged event overwrites the record of an uncorrectable trap
+       before software reads it.
+     - medium
+     - A separate trap record (TREC) is written only by a precise ECC trap
+       and held until software clears it.
+     - no test yet
