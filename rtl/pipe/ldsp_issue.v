@@ -391,6 +391,16 @@ module ldsp_issue (
     end
   end
 
+  // A producer in C is written to the file at the end of this cycle. The R
+  // forward already holds its value, so E1 stops looking for it.
+  reg [NSRD-1:0] sleave_r;
+  reg [NVRD-1:0] vleave_r;
+
+  always @* begin
+    for (k = 0; k < NSRD; k = k + 1) sleave_r[k] = iss_v_c && (iss_tag_c == stag_r[3*k+:3]);
+    for (k = 0; k < NVRD; k = k + 1) vleave_r[k] = iss_v_c && (iss_tag_c == vtag_r[3*k+:3]);
+  end
+
   assign iss_stall_r = dec_v_r && ((|swait_r) || (|vwait_r));
   assign iss_issue_r = dec_v_r && !iss_stall_r && !ls_hold_e1 && !cm_squash;
 
@@ -485,11 +495,11 @@ module ldsp_issue (
       vport_e1_q <= {2 * NVRD{1'b0}};
       vidx_e1_q  <= {4 * NVRD{1'b0}};
     end else if (iss_issue_r) begin
-      sbusy_e1_q <= sbusy_r & dec_srd_en_r;
+      sbusy_e1_q <= sbusy_r & dec_srd_en_r & ~sleave_r;
       stag_e1_q  <= stag_r;
       sport_e1_q <= sport_r;
       sidx_e1_q  <= dec_srd_idx_r;
-      vbusy_e1_q <= vbusy_r & dec_vrd_en_r;
+      vbusy_e1_q <= vbusy_r & dec_vrd_en_r & ~vleave_r;
       vtag_e1_q  <= vtag_r;
       vport_e1_q <= vport_r;
       vidx_e1_q  <= dec_vrd_idx_r;

@@ -1,0 +1,157 @@
+// Bound checks for issue: hazards, scoreboard, held operands and tags.
+module ldsp_issue_sva (
+    input logic          clk,
+    input logic          rst_n,
+    input logic          cm_squash,
+    input logic          ls_hold_e1,
+    input logic          iss_issue_r,
+    input logic [   2:0] iss_tag_r,
+    input logic          iss_v_e1,
+    input logic          iss_v_e2,
+    input logic          iss_v_e3,
+    input logic          iss_v_c,
+    input logic [   2:0] iss_tag_e1,
+    input logic [   2:0] iss_tag_e2,
+    input logic [   2:0] iss_tag_e3,
+    input logic [   2:0] iss_tag_c,
+    input logic [   5:0] dec_srd_en_r,
+    input logic [   5:0] dec_srd_stage_r,
+    input logic [   5:0] sbusy_r,
+    input logic [   5:0] shit_r,
+    input logic [   5:0] sbusy_e1_q,
+    input logic [   5:0] shit_e1,
+    input logic [   4:0] vbusy_e1_q,
+    input logic [   4:0] vhit_e1,
+    input logic [ 191:0] iss_sop_e1,
+    input logic [1279:0] iss_vop_e1,
+    input logic [  31:0] sbusy_q,
+    input logic [  15:0] vbusy_q
+);
+
+  // NO ISSUE WITHOUT SOURCES
+  a_r_operand_on_bus :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    iss_issue_r |-> ((dec_srd_en_r & dec_srd_stage_r & sbusy_r & ~shit_r) == 6'd0));
+
+  // A producer still short of C at issue must be on the forward bus in the
+  // consumer's first E1 cycle.
+  a_e1_scalar_on_bus :
+  assert property (@(posedge clk) disable iff (!rst_n || cm_squash)
+    iss_issue_r |=> ((sbusy_e1_q & ~shit_e1) == 6'd0));
+
+  a_e1_vector_on_bus :
+  assert property (@(posedge clk) disable iff (!rst_n || cm_squash)
+    iss_issue_r |=> ((vbusy_e1_q & ~vhit_e1) == 5'd0));
+
+  // SCOREBOARD
+  a_squash_clears_scoreboard :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cm_squash |=> (sbusy_q == 32'd0) && (vbusy_q == 16'd0));
+
+  a_squash_empties_pipe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cm_squash |=> !iss_v_e1 && !iss_v_e2 && !iss_v_e3 && !iss_v_c);
+
+  // HELD OPERANDS
+  // An operand is final once it was read settled or taken from its producer.
+  logic [5:0] sseen_q;
+  logic [4:0] vseen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sseen_q <= '0;
+      vseen_q <= '0;
+    end else if (iss_issue_r) begin
+      sseen_q <= '0;
+      vseen_q <= '0;
+    end else begin
+      sseen_q <= sseen_q | shit_e1;
+      vseen_q <= vseen_q | vhit_e1;
+    end
+  end
+
+  wire [5:0] sfinal = ~sbusy_e1_q | sseen_q | shit_e1;
+  wire [4:0] vfinal = ~vbusy_e1_q | vseen_q | vhit_e1;
+
+  genvar k;
+  generate
+    for (k = 0; k < 6; k++) begin : g_sop
+      a_scalar_operand_stable :
+      assert property (@(posedge clk) disable iff (!rst_n || cm_squash)
+        (iss_v_e1 && ls_hold_e1 && sfinal[k]) |=>
+          (iss_sop_e1[32*k+:32] == $past(
+          iss_sop_e1[32*k+:32]
+      )));
+    end
+    for (k = 0; k < 5; k++) begin : g_vop
+      a_vector_operand_stable :
+      assert property (@(posedge clk) disable iff (!rst_n || cm_squash)
+        (iss_v_e1 && ls_hold_e1 && vfinal[k]) |=>
+          (iss_vop_e1[256*k+:256] == $past(
+          iss_vop_e1[256*k+:256]
+      )));
+    end
+  endgenerate
+
+  // TAGS
+  function automatic logic clash(input logic va, input logic [2:0] ta, input logic vb,
+                                 input logic [2:0] tb);
+    return va && vb && (ta == tb);
+  endfunction
+
+  a_tags_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) !(clash(
+      iss_v_e1, iss_tag_e1, iss_v_e2, iss_tag_e2
+  ) || clash(
+      iss_v_e1, iss_tag_e1, iss_v_e3, iss_tag_e3
+  ) || clash(
+      iss_v_e1, iss_tag_e1, iss_v_c, iss_tag_c
+  ) || clash(
+      iss_v_e2, iss_tag_e2, iss_v_e3, iss_tag_e3
+  ) || clash(
+      iss_v_e2, iss_tag_e2, iss_v_c, iss_tag_c
+  ) || clash(
+      iss_v_e3, iss_tag_e3, iss_v_c, iss_tag_c
+  )));
+
+  a_new_tag_free :
+  assert property (@(posedge clk) disable iff (!rst_n) iss_issue_r |-> !(clash(
+      1'b1, iss_tag_r, iss_v_e1, iss_tag_e1
+  ) || clash(
+      1'b1, iss_tag_r, iss_v_e2, iss_tag_e2
+  ) || clash(
+      1'b1, iss_tag_r, iss_v_e3, iss_tag_e3
+  ) || clash(
+      1'b1, iss_tag_r, iss_v_c, iss_tag_c
+  )));
+
+endmodule
+
+bind ldsp_issue ldsp_issue_sva u_issue_sva (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .cm_squash      (cm_squash),
+    .ls_hold_e1     (ls_hold_e1),
+    .iss_issue_r    (iss_issue_r),
+    .iss_tag_r      (iss_tag_r),
+    .iss_v_e1       (iss_v_e1),
+    .iss_v_e2       (iss_v_e2),
+    .iss_v_e3       (iss_v_e3),
+    .iss_v_c        (iss_v_c),
+    .iss_tag_e1     (iss_tag_e1),
+    .iss_tag_e2     (iss_tag_e2),
+    .iss_tag_e3     (iss_tag_e3),
+    .iss_tag_c      (iss_tag_c),
+    .dec_srd_en_r   (dec_srd_en_r),
+    .dec_srd_stage_r(dec_srd_stage_r),
+    .sbusy_r        (sbusy_r),
+    .shit_r         (shit_r),
+    .sbusy_e1_q     (sbusy_e1_q),
+    .shit_e1        (shit_e1),
+    .vbusy_e1_q     (vbusy_e1_q),
+    .vhit_e1        (vhit_e1),
+    .iss_sop_e1     (iss_sop_e1),
+    .iss_vop_e1     (iss_vop_e1),
+    .sbusy_q        (u_scoreboard.sbusy_q),
+    .vbusy_q        (u_scoreboard.vbusy_q)
+);
