@@ -1,0 +1,285 @@
+// Instruction fetch from the program TCM into the fetch buffer and aligner.
+module ldsp_fetch (
+    input wire clk,
+    input wire rst_n,
+
+    // D STAGE
+    output wire         fe_v_d,
+    output wire [ 14:0] fe_pc_d,
+    output wire [127:0] fe_syl_d,
+    output wire [  2:0] fe_len_d,
+    output wire         fe_nostop_d,
+    output wire [215:0] fe_cw_d,
+    output wire [ 35:0] fe_cw_addr_d,
+    output wire [  1:0] fe_cw_n_d,
+    output wire [ 14:0] fe_next_pc_d,
+    output wire [  1:0] fe_lpback_d,
+    output wire [  1:0] fe_lpend_d,
+    input  wire         dec_take_d,
+
+    // R STAGE
+    input wire        sc_redirect_r,
+    input wire [14:0] sc_target_r,
+    input wire        sc_loop_set_r,
+    input wire        sc_loop_lvl_r,
+    input wire [14:0] sc_loop_ls_r,
+    input wire [14:0] sc_loop_le_r,
+    input wire [31:0] sc_loop_cnt_r,
+    input wire        iss_issue_r,
+    input wire [ 1:0] dec_lpend_r,
+
+    // COMMIT
+    input wire        cm_squash,
+    input wire [14:0] cm_restart_pc,
+    input wire [14:0] cm_ls0,
+    input wire [14:0] cm_le0,
+    input wire [31:0] cm_lc0,
+    input wire [14:0] cm_ls1,
+    input wire [14:0] cm_le1,
+    input wire [31:0] cm_lc1,
+    input wire        cm_fetch_en,
+
+    // PROGRAM TCM
+    output wire         fe_req_f1,
+    output wire         fe_redirect_f1,
+    output wire [ 10:0] fe_line_f1,
+    input  wire         pt_gnt_f1,
+    input  wire [143:0] pt_line0_f2,
+    input  wire [143:0] pt_line1_f2
+);
+
+  localparam integer PcW = 15;
+  localparam integer LineW = 11;
+  localparam integer CountW = 32;
+  localparam [2:0] Entries = 3'd4;
+
+  wire [        29:0] loop_start;
+  wire [        29:0] loop_end;
+  wire [        25:0] loop_last;  // syllable address of the last body syllable
+  wire [CountW*2-1:0] fetch_count;
+  wire [CountW*2-1:0] align_count;
+
+  wire [         2:0] occupancy;
+  wire [       143:0] head_code;
+  wire [   LineW-1:0] head_line;
+  wire [       143:0] next_code;
+  wire [   LineW-1:0] next_line;
+  wire [         1:0] release_count;
+  wire [         1:0] advance;
+  wire                align_take;
+  wire [         1:0] align_step;
+  wire                align_restart;
+  wire [   LineW-1:0] align_line;
+  wire [         1:0] align_entry;
+
+  // LAST GRANTED REQUEST
+  reg                 last_v_q;  // fetch follows on from the last request
+  reg                 last_pend_q;  // the last request was dropped and is read again
+  reg                 inflight_q;  // the last request was granted in the previous cycle
+  reg                 restart_q;  // a two-line read at the aligner PC is due
+  reg  [   LineW-1:0] last_line_q;
+  reg  [         1:0] last_entry_q;
+  reg                 last_pair_q;
+
+  // SUCCESSOR OF THE LAST REQUEST
+  wire [   LineW-1:0] last_line1 = last_line_q + 11'd1;
+  wire                back0;
+  wire                back_level0;
+  wire [CountW*2-1:0] count_after0;
+  wire                back1;
+  wire                back_level1;
+  wire [CountW*2-1:0] count_after1;
+
+  ldsp_loop_pred u_pred0 (
+      .line       (last_line_q),
+      .entry      (last_entry_q),
+      .count0     (fetch_count[CountW-1:0]),
+      .count1     (fetch_count[2*CountW-1:CountW]),
+      .end_line0  (loop_last[12:2]),
+      .end_offset0(loop_last[1:0]),
+      .end_line1  (loop_last[25:15]),
+      .end_offset1(loop_last[14:13]),
+      .back       (back0),
+      .back_level (back_level0),
+      .next_count0(count_after0[CountW-1:0]),
+      .next_count1(count_after0[2*CountW-1:CountW])
+  );
+
+  ldsp_loop_pred u_pred1 (
+      .line       (last_line1),
+      .entry      (2'd0),
+      .count0     (count_after0[CountW-1:0]),
+      .count1     (count_after0[2*CountW-1:CountW]),
+      .end_line0  (loop_last[12:2]),
+      .end_offset0(loop_last[1:0]),
+      .end_line1  (loop_last[25:15]),
+      .end_offset1(loop_last[14:13]),
+      .back       (back1),
+      .back_level (back_level1),
+      .next_count0(count_after1[CountW-1:0]),
+      .next_count1(count_after1[2*CountW-1:CountW])
+  );
+
+  // Line1 of a two-line read is kept only when the path reaches it.
+  wire line1_live = last_pair_q && !back0;
+  wire succ_back = back0 || (line1_live && back1);
+  wire succ_level = back0 ? back_level0 : back_level1;
+  wire [PcW-1:2] succ_start = succ_level ? loop_start[2*PcW-1:PcW+2] : loop_start[PcW-1:2];
+  wire [LineW-1:0] succ_last_line = succ_level ? loop_last[25:15] : loop_last[12:2];
+  wire [LineW-1:0] succ_line = succ_back ? succ_start[PcW-1:4] :
+      (line1_live ? last_line_q + 11'd2 : last_line1);
+  wire [1:0] succ_entry = succ_back ? succ_start[3:2] : 2'd0;
+  wire succ_pair = succ_back && (succ_start[PcW-1:4] != succ_last_line);
+  wire [CountW*2-1:0] succ_count = line1_live ? count_after1 : count_after0;
+
+  // F2 CAPTURE
+  // A line read on the hope that decode takes its bundle is dropped when the
+  // buffer is still full, and read again.
+  wire flush = cm_squash || sc_redirect_r || align_restart;
+  wire [2:0] cap_count = line1_live ? 3'd2 : 3'd1;
+  wire cap_fit = (occupancy + cap_count) <= Entries;
+  wire capture = inflight_q && cap_fit && !flush;
+  wire drop = inflight_q && !cap_fit;
+  wire reread = drop || last_pend_q;
+
+  // F1 REQUEST
+  wire req_pair = restart_q || (reread ? last_pair_q : succ_pair);
+  wire [LineW-1:0] req_line = restart_q ? align_line : (reread ? last_line_q : succ_line);
+  wire [1:0] req_entry = restart_q ? align_entry : (reread ? last_entry_q : succ_entry);
+  wire [2:0] incoming = capture ? cap_count : 3'd0;
+  wire [3:0] demand = {1'b0, occupancy} + {1'b0, incoming} + (req_pair ? 4'd2 : 4'd1);
+  wire room = demand <= ({1'b0, Entries} + {2'b00, release_count});
+  wire line_req = cm_fetch_en && (restart_q || last_v_q) && room;
+  wire line_gnt = line_req && pt_gnt_f1;
+
+  // The R stage redirect bypasses everything above so that the TCM address
+  // is one mux away from sc_target_r.
+  assign fe_req_f1 = sc_redirect_r || line_req;
+  assign fe_redirect_f1 = sc_redirect_r || (line_req && req_pair);
+  assign fe_line_f1 = sc_redirect_r ? sc_target_r[PcW-1:4] : req_line;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_v_q <= 1'b0;
+      last_pend_q <= 1'b0;
+      inflight_q <= 1'b0;
+      restart_q <= 1'b1;
+      last_line_q <= {LineW{1'b0}};
+      last_entry_q <= 2'd0;
+      last_pair_q <= 1'b0;
+    end else if (cm_squash || (sc_redirect_r && !pt_gnt_f1) || (!sc_redirect_r && align_restart)) begin
+      last_v_q <= 1'b0;
+      last_pend_q <= 1'b0;
+      inflight_q <= 1'b0;
+      restart_q <= 1'b1;
+    end else if (sc_redirect_r) begin
+      last_v_q <= 1'b1;
+      last_pend_q <= 1'b0;
+      inflight_q <= 1'b1;
+      restart_q <= 1'b0;
+      last_line_q <= sc_target_r[PcW-1:4];
+      last_entry_q <= sc_target_r[3:2];
+      last_pair_q <= 1'b1;
+    end else if (line_gnt) begin
+      last_v_q <= 1'b1;
+      last_pend_q <= 1'b0;
+      inflight_q <= 1'b1;
+      restart_q <= 1'b0;
+      last_line_q <= req_line;
+      last_entry_q <= req_entry;
+      last_pair_q <= req_pair;
+    end else begin
+      last_pend_q <= reread;
+      inflight_q  <= 1'b0;
+    end
+  end
+
+  // LOOP STATE
+  wire fetch_load = line_gnt && !flush && !restart_q && !reread;
+  wire fetch_resync = align_restart && !cm_squash && !sc_redirect_r;
+
+  ldsp_loop_ctl u_loop (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cm_squash      (cm_squash),
+      .cm_ls0         (cm_ls0),
+      .cm_le0         (cm_le0),
+      .cm_lc0         (cm_lc0),
+      .cm_ls1         (cm_ls1),
+      .cm_le1         (cm_le1),
+      .cm_lc1         (cm_lc1),
+      .sc_redirect_r  (sc_redirect_r),
+      .sc_loop_set_r  (sc_loop_set_r),
+      .sc_loop_lvl_r  (sc_loop_lvl_r),
+      .sc_loop_ls_r   (sc_loop_ls_r),
+      .sc_loop_le_r   (sc_loop_le_r),
+      .sc_loop_cnt_r  (sc_loop_cnt_r),
+      .iss_issue_r    (iss_issue_r),
+      .dec_lpend_r    (dec_lpend_r),
+      .fe_align_take  (align_take),
+      .fe_align_step  (align_step),
+      .fe_fetch_load  (fetch_load),
+      .fe_fetch_next  (succ_count),
+      .fe_fetch_resync(fetch_resync),
+      .fe_loop_start  (loop_start),
+      .fe_loop_end    (loop_end),
+      .fe_loop_last   (loop_last),
+      .fe_fetch_count (fetch_count),
+      .fe_align_count (align_count)
+  );
+
+  // BUFFER AND ALIGNER
+  ldsp_fetch_buf u_buf (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .fe_flush    (flush),
+      .fe_cap0     (capture),
+      .fe_cap1     (capture && line1_live),
+      .fe_cap_line (last_line_q),
+      .pt_line0_f2 (pt_line0_f2),
+      .pt_line1_f2 (pt_line1_f2),
+      .fe_advance  (advance),
+      .fe_occupancy(occupancy),
+      .fe_head_code(head_code),
+      .fe_head_line(head_line),
+      .fe_next_code(next_code),
+      .fe_next_line(next_line)
+  );
+
+  ldsp_align u_align (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cm_squash     (cm_squash),
+      .cm_restart_pc (cm_restart_pc),
+      .sc_redirect_r (sc_redirect_r),
+      .sc_target_r   (sc_target_r),
+      .fe_occupancy  (occupancy),
+      .fe_head_code  (head_code),
+      .fe_head_line  (head_line),
+      .fe_next_code  (next_code),
+      .fe_next_line  (next_line),
+      .fe_loop_start (loop_start),
+      .fe_loop_end   (loop_end),
+      .fe_align_count(align_count),
+      .fe_v_d        (fe_v_d),
+      .fe_pc_d       (fe_pc_d),
+      .fe_syl_d      (fe_syl_d),
+      .fe_len_d      (fe_len_d),
+      .fe_nostop_d   (fe_nostop_d),
+      .fe_cw_d       (fe_cw_d),
+      .fe_cw_addr_d  (fe_cw_addr_d),
+      .fe_cw_n_d     (fe_cw_n_d),
+      .fe_next_pc_d  (fe_next_pc_d),
+      .fe_lpback_d   (fe_lpback_d),
+      .fe_lpend_d    (fe_lpend_d),
+      .dec_take_d    (dec_take_d),
+      .fe_release    (release_count),
+      .fe_advance    (advance),
+      .fe_align_take (align_take),
+      .fe_align_step (align_step),
+      .fe_restart    (align_restart),
+      .fe_align_line (align_line),
+      .fe_align_entry(align_entry)
+  );
+
+endmodule
