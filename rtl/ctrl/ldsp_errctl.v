@@ -1,0 +1,326 @@
+// Error log, trap record, error and performance counters and the error interrupt.
+module ldsp_errctl (
+    input wire clk,
+    input wire rst_n,
+
+    // PRECISE EVENT FROM COMMIT
+    input wire        cm_ev_valid,
+    input wire        cm_ev_ue,
+    input wire [ 3:0] cm_ev_array,
+    input wire [ 2:0] cm_ev_source,
+    input wire [ 1:0] cm_ev_slot,
+    input wire [31:0] cm_ev_addr,
+    input wire [ 7:0] cm_ev_syn,
+    input wire [14:0] cm_ev_pc,
+    input wire        cm_ev_trap,
+
+    // CONTROL STATE UPSET AND FATAL HALT
+    input wire        cm_rev_valid,
+    input wire        cm_rev_ue,
+    input wire [31:0] cm_rev_addr,
+    input wire [ 7:0] cm_rev_syn,
+    input wire [14:0] cm_rev_pc,
+    input wire        cm_fatal_ev,
+
+    // DMA
+    input wire        axi_err_valid,
+    input wire        axi_err_ue,
+    input wire [ 3:0] axi_err_array,
+    input wire [31:0] axi_err_addr,
+    input wire [ 7:0] axi_err_syn,
+
+    // DRAIN AND DMA READ-MODIFY-WRITE POISON
+    input wire        dt_poison_ev,
+    input wire [15:0] dt_poison_addr,
+    input wire [ 6:0] dt_poison_syn,
+    input wire        pt_poison_ev,
+    input wire [14:0] pt_poison_addr,
+    input wire [ 7:0] pt_poison_syn,
+
+    // ACTIVITY
+    input wire cm_halted,
+    input wire cm_commit_c,
+    input wire vm_busy_e1,
+    input wire iss_stall_r,
+    input wire ls_hold_e1,
+
+    // CLEARS FROM APB
+    input wire [ 2:0] apb_elog_clr,
+    // Bit 14 clears REPLAYS, which stays zero, and bit 15 is spare.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [15:0] apb_cnt_clr,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // REGISTER VALUES
+    output wire [ 31:0] ec_elog_info,
+    output wire [ 31:0] ec_elog_addr,
+    output wire [ 31:0] ec_elog_pc,
+    output wire [ 31:0] ec_trec_info,
+    output wire [ 31:0] ec_trec_addr,
+    output wire [ 31:0] ec_trec_pc,
+    output wire [319:0] ec_errcnt,
+    output wire [ 31:0] ec_cycles,
+    output wire [ 31:0] ec_bundles,
+    output wire [ 31:0] ec_macbusy,
+    output wire [ 31:0] ec_stalls,
+    output wire [ 31:0] ec_replays,
+    output wire         err_irq_o
+);
+
+  // The shared includes define more names than this unit uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ldsp_isa.vh"
+  `include "ldsp_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer XLen = LDSP_XLEN;
+  localparam integer PcW = LDSP_PC_W;
+  localparam integer NArrays = LDSP_NARRAYS;
+
+  // EVENT RECORD
+  localparam integer RecPcLo = 0;
+  localparam integer RecSynLo = RecPcLo + PcW;
+  localparam integer RecAddrLo = RecSynLo + 8;
+  localparam integer RecSlotLo = RecAddrLo + XLen;
+  localparam integer RecSourceLo = RecSlotLo + 2;
+  localparam integer RecArrayLo = RecSourceLo + 3;
+  localparam integer RecUe = RecArrayLo + 4;
+  localparam integer RecTrap = RecUe + 1;
+  localparam integer RecW = RecTrap + 1;
+
+  localparam integer NSources = 5;
+
+  // CLEAR BITS
+  localparam integer ClrElog = 0;
+  localparam integer ClrTrec = 1;
+  localparam integer ClrIrq = 2;
+  localparam integer CntCycles = 10;
+  localparam integer CntBundles = 11;
+  localparam integer CntMacbusy = 12;
+  localparam integer CntStalls = 13;
+
+  // EVENT SOURCES, in log priority order for equal rank
+  wire [NSources-1:0] event_valid = {
+    pt_poison_ev, dt_poison_ev, axi_err_valid, cm_rev_valid, cm_ev_valid
+  };
+
+  wire [NSources*RecW-1:0] event_record = {
+    {
+      1'b0,
+      1'b1,
+      LDSP_ARR_PTCM,
+      LDSP_SRC_DMA,
+      LDSP_SLOT_SB,
+      17'd0,
+      pt_poison_addr,
+      pt_poison_syn,
+      {PcW{1'b0}}
+    },
+    {
+      1'b0,
+      1'b1,
+      LDSP_ARR_DTCM,
+      LDSP_SRC_DRAIN,
+      LDSP_SLOT_LS,
+      16'd0,
+      dt_poison_addr,
+      1'b0,
+      dt_poison_syn,
+      {PcW{1'b0}}
+    },
+    {
+      1'b0,
+      axi_err_ue,
+      axi_err_array,
+      LDSP_SRC_DMA,
+      LDSP_SLOT_SB,
+      axi_err_addr,
+      axi_err_syn,
+      {PcW{1'b0}}
+    },
+    {
+      1'b0,
+      cm_rev_ue,
+      LDSP_ARR_CTRL,
+      LDSP_SRC_CHECK,
+      LDSP_SLOT_SB,
+      cm_rev_addr,
+      cm_rev_syn,
+      cm_rev_pc
+    },
+    {cm_ev_trap, cm_ev_ue, cm_ev_array, cm_ev_source, cm_ev_slot, cm_ev_addr, cm_ev_syn, cm_ev_pc}
+  };
+
+  // LOGGED EVENT SELECT
+  // Rank is trap, then uncorrectable; the lowest source wins a tie.
+  reg [RecW-1:0] chosen;
+  reg [1:0] chosen_rank;
+  reg [2:0] event_count;
+  integer source;
+
+  always @(*) begin
+    chosen = {RecW{1'b0}};
+    chosen_rank = 2'd0;
+    event_count = 3'd0;
+    for (source = NSources - 1; source >= 0; source = source - 1) begin
+      if (event_valid[source]) begin
+        event_count = event_count + 3'd1;
+        if ({event_record[source*RecW+RecTrap], event_record[source*RecW+RecUe]} >= chosen_rank) begin
+          chosen = event_record[source*RecW+:RecW];
+          chosen_rank = {chosen[RecTrap], chosen[RecUe]};
+        end
+      end
+    end
+  end
+
+  wire any_event = |event_valid;
+
+  // ERROR LOG AND TRAP RECORD
+  reg elog_valid_q;
+  reg elog_overflow_q;
+  reg [RecW-1:0] elog_q;
+  reg trec_valid_q;
+  reg trec_overflow_q;
+  reg [RecW-1:0] trec_q;
+  reg errirq_q;
+
+  wire trap_event = cm_ev_valid && cm_ev_trap;
+  wire elog_live = elog_valid_q && !apb_elog_clr[ClrElog];
+  wire trec_live = trec_valid_q && !apb_elog_clr[ClrTrec];
+  wire errirq_set = cm_fatal_ev || (axi_err_valid && axi_err_ue) || dt_poison_ev || pt_poison_ev;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      elog_valid_q    <= 1'b0;
+      elog_overflow_q <= 1'b0;
+      elog_q          <= {RecW{1'b0}};
+      trec_valid_q    <= 1'b0;
+      trec_overflow_q <= 1'b0;
+      trec_q          <= {RecW{1'b0}};
+      errirq_q        <= 1'b0;
+    end else begin
+      if (any_event) begin
+        elog_valid_q <= 1'b1;
+        elog_overflow_q <= elog_live || (event_count > 3'd1);
+        elog_q <= chosen;
+      end else if (apb_elog_clr[ClrElog]) begin
+        elog_valid_q    <= 1'b0;
+        elog_overflow_q <= 1'b0;
+      end
+
+      if (trap_event && trec_live) begin
+        trec_overflow_q <= 1'b1;
+      end else if (trap_event) begin
+        trec_valid_q    <= 1'b1;
+        trec_overflow_q <= 1'b0;
+        trec_q          <= event_record[RecW-1:0];
+      end else if (apb_elog_clr[ClrTrec]) begin
+        trec_valid_q    <= 1'b0;
+        trec_overflow_q <= 1'b0;
+      end
+
+      if (errirq_set) errirq_q <= 1'b1;
+      else if (apb_elog_clr[ClrIrq]) errirq_q <= 1'b0;
+    end
+  end
+
+  function automatic [XLen-1:0] info_word(input valid, input overflow, input [RecW-1:0] record);
+    info_word = {
+      8'd0,
+      record[RecSynLo+:8],
+      2'd0,
+      record[RecSlotLo+:2],
+      1'b0,
+      record[RecSourceLo+:3],
+      record[RecArrayLo+:4],
+      1'b0,
+      record[RecUe],
+      overflow,
+      valid
+    };
+  endfunction
+
+  assign ec_elog_info = info_word(elog_valid_q, elog_overflow_q, elog_q);
+  assign ec_elog_addr = elog_q[RecAddrLo+:XLen];
+  assign ec_elog_pc   = {{(XLen - PcW) {1'b0}}, elog_q[RecPcLo+:PcW]};
+  assign ec_trec_info = info_word(trec_valid_q, trec_overflow_q, trec_q);
+  assign ec_trec_addr = trec_q[RecAddrLo+:XLen];
+  assign ec_trec_pc   = {{(XLen - PcW) {1'b0}}, trec_q[RecPcLo+:PcW]};
+  assign err_irq_o    = errirq_q;
+
+  // ERROR COUNTERS
+  // Two events of one array in a cycle both count, so the step can be two or more.
+  genvar array;
+  generate
+    for (array = 0; array < NArrays; array = array + 1) begin : g_errcnt
+      reg     [XLen-1:0] count_q;
+      reg     [     2:0] step;
+      integer            index;
+
+      always @(*) begin
+        step = 3'd0;
+        for (index = 0; index < NSources; index = index + 1) begin
+          if (event_valid[index] && (event_record[index*RecW+RecArrayLo+:4] == array)) begin
+            step = step + 3'd1;
+          end
+        end
+      end
+
+      wire [XLen:0] sum = {1'b0, count_q} + {{(XLen - 2) {1'b0}}, step};
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          count_q <= {XLen{1'b0}};
+        end else if (apb_cnt_clr[array]) begin
+          count_q <= {XLen{1'b0}};
+        end else if (sum[XLen]) begin
+          count_q <= {XLen{1'b1}};
+        end else begin
+          count_q <= sum[XLen-1:0];
+        end
+      end
+
+      assign ec_errcnt[array*XLen+:XLen] = count_q;
+    end
+  endgenerate
+
+  // PERFORMANCE COUNTERS
+  wire running = !cm_halted;
+
+  ldsp_errctl_count u_cycles (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear_i(apb_cnt_clr[CntCycles]),
+      .step_i (running),
+      .count_o(ec_cycles)
+  );
+
+  ldsp_errctl_count u_bundles (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear_i(apb_cnt_clr[CntBundles]),
+      .step_i (cm_commit_c),
+      .count_o(ec_bundles)
+  );
+
+  ldsp_errctl_count u_macbusy (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear_i(apb_cnt_clr[CntMacbusy]),
+      .step_i (vm_busy_e1),
+      .count_o(ec_macbusy)
+  );
+
+  ldsp_errctl_count u_stalls (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear_i(apb_cnt_clr[CntStalls]),
+      .step_i (running && (iss_stall_r || ls_hold_e1)),
+      .count_o(ec_stalls)
+  );
+
+  // There is no replay path yet, so REPLAYS reads zero and its clear has
+  // nothing to act on.
+  assign ec_replays = {XLen{1'b0}};
+
+endmodule
