@@ -1,0 +1,52 @@
+# Loughor-DSP build, lint and test entry points
+
+BUILD    ?= build
+JOBS     ?= $(shell nproc)
+CORE_F   := rtl/ldsp_core.f
+TB_F     := dv/ldsp_tb.f
+TOP      := ldsp_core
+export BUILD JOBS
+
+.PHONY: all ci lint lint-verilator lint-slang elab test test-unit test-top mutants model synth clean
+
+all: lint test elab
+
+# everything CI runs, with the closing count
+ci:
+	bash dv/scripts/ci.sh
+
+# LINT
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall --top-module $(TOP) -f $(CORE_F) -f rtl/ldsp_lint.f
+
+lint-slang:
+	slang --top $(TOP) -f $(CORE_F) syn/ldsp_macros_bb.v --error-limit=20
+
+# ELABORATION
+elab:
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+
+# SIMULATION
+test: test-unit test-top
+
+test-unit:
+	bash dv/scripts/run_suite.sh unit
+
+test-top:
+	bash dv/scripts/run_suite.sh top
+
+mutants:
+	bash dv/scripts/mutants.sh run
+
+# OUTSIDE CI
+model:
+	bash model/run.sh $(BUILD)/model
+
+synth:
+	bash syn/synth.sh $(BUILD)/synth
+
+clean:
+	rm -rf $(BUILD)

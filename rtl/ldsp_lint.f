@@ -1,0 +1,1 @@
+syn/ldsp_macros_bb.v
