@@ -337,7 +337,7 @@ module ldsp_commit (
   wire end1 = (bundle_end == le1) && (lc1 != {XLen{1'b0}});
   wire last0 = (lc0 == {{(XLen - 1) {1'b0}}, 1'b1});
   wire last1 = (lc1 == {{(XLen - 1) {1'b0}}, 1'b1});
-  wire linear = !sc_taken_c && !sc_rft_c;
+  wire linear = !sc_taken_c;
   wire back0 = linear && end0 && !last0;
   wire step0 = linear && end0;
   wire back1 = linear && !back0 && end1 && !last1;
@@ -582,7 +582,7 @@ module ldsp_commit (
   end
 
   assign cm_ev_pc   = iss_pc_c;
-  assign cm_ev_trap = take_exc && ecc_err && !nested_fatal;
+  assign cm_ev_trap = take_exc && ecc_err;
 
   // CONTROL STATE UPSET EVENT
   // An uncorrectable word stays uncorrectable, so it is logged once, on the

@@ -217,6 +217,7 @@ module ldsp_errctl (
       end else if (apb_elog_clr[ClrTrec]) begin
         trec_valid_q    <= 1'b0;
         trec_overflow_q <= 1'b0;
+        trec_q          <= {RecW{1'b0}};
       end
 
       if (errirq_set) errirq_q <= 1'b1;
