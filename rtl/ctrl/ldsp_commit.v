@@ -518,66 +518,99 @@ module ldsp_commit (
   end
 
   // PRECISE ERROR EVENT
-  // The first failing read wins in the order fetch, scalar, vector,
-  // accumulator, data. Parity refetches log the slot whose copy failed.
+  // Read errors are ranked fetch, scalar, vector, accumulator, data, and the
+  // first one present is logged.
+  localparam integer ErrW = 1 + 4 + 3 + 2 + XLen + 8;
+  localparam integer NReads = 5;
+
+  wire [NReads-1:0] read_hit = {data_ecc, acc_ecc, vreg_ecc, sreg_ecc, fetch_ecc};
+  wire [NReads*ErrW-1:0] read_record = {
+    {
+      ls_derr_ue_c,
+      LDSP_ARR_DTCM,
+      LDSP_SRC_LOAD,
+      LDSP_SLOT_LS,
+      16'd0,
+      ls_derr_addr_c,
+      1'b0,
+      ls_derr_syn_c
+    },
+    {
+      vm_aerr_ue_c,
+      LDSP_ARR_ACC,
+      LDSP_SRC_OPERAND,
+      LDSP_SLOT_VM,
+      26'd0,
+      vm_acc_idx_c,
+      vm_aerr_lane_c,
+      1'b0,
+      vm_aerr_syn_c
+    },
+    {
+      iss_verr_ue_c,
+      LDSP_ARR_VRF,
+      LDSP_SRC_OPERAND,
+      iss_verr_slot_c,
+      25'd0,
+      iss_verr_idx_c,
+      iss_verr_gran_c,
+      1'b0,
+      iss_verr_syn_c
+    },
+    {
+      iss_serr_ue_c,
+      LDSP_ARR_SRF,
+      LDSP_SRC_OPERAND,
+      iss_serr_slot_c,
+      27'd0,
+      iss_serr_idx_c,
+      1'b0,
+      iss_serr_syn_c
+    },
+    {
+      iss_ecc_ue_c,
+      LDSP_ARR_PTCM,
+      LDSP_SRC_FETCH,
+      iss_ecc_slot_c,
+      17'd0,
+      iss_ecc_addr_c,
+      3'b000,
+      iss_ecc_syn_c
+    }
+  };
+
+  reg [ErrW-1:0] first_read;
+  reg [1:0] parity_slot;
+  integer read;
+
   always @(*) begin
-    cm_ev_valid  = 1'b0;
-    cm_ev_ue     = 1'b0;
-    cm_ev_array  = LDSP_ARR_NONE;
-    cm_ev_source = LDSP_SRC_CHECK;
-    cm_ev_slot   = LDSP_SLOT_SB;
-    cm_ev_addr   = {XLen{1'b0}};
-    cm_ev_syn    = 8'd0;
-    if (take_refetch && parity_err) begin
-      cm_ev_valid = 1'b1;
-      cm_ev_array = LDSP_ARR_PIPE;
-      if (ls_par_err_c) cm_ev_slot = LDSP_SLOT_LS;
-      else if (vm_par_err_c) cm_ev_slot = LDSP_SLOT_VM;
-      else if (va_par_err_c) cm_ev_slot = LDSP_SLOT_VA;
-    end else if (take_refetch && pc_mismatch) begin
-      cm_ev_valid = 1'b1;
-      cm_ev_array = LDSP_ARR_CTRL;
-      cm_ev_addr  = PcLogIndex;
-    end else if (take_exc && fetch_ecc) begin
-      cm_ev_valid  = 1'b1;
-      cm_ev_ue     = iss_ecc_ue_c;
-      cm_ev_array  = LDSP_ARR_PTCM;
-      cm_ev_source = LDSP_SRC_FETCH;
-      cm_ev_slot   = iss_ecc_slot_c;
-      cm_ev_addr   = {{(XLen - 15) {1'b0}}, iss_ecc_addr_c, 3'b000};
-      cm_ev_syn    = iss_ecc_syn_c;
-    end else if (take_exc && sreg_ecc) begin
-      cm_ev_valid  = 1'b1;
-      cm_ev_ue     = iss_serr_ue_c;
-      cm_ev_array  = LDSP_ARR_SRF;
-      cm_ev_source = LDSP_SRC_OPERAND;
-      cm_ev_slot   = iss_serr_slot_c;
-      cm_ev_addr   = {{(XLen - 5) {1'b0}}, iss_serr_idx_c};
-      cm_ev_syn    = {1'b0, iss_serr_syn_c};
-    end else if (take_exc && vreg_ecc) begin
-      cm_ev_valid  = 1'b1;
-      cm_ev_ue     = iss_verr_ue_c;
-      cm_ev_array  = LDSP_ARR_VRF;
-      cm_ev_source = LDSP_SRC_OPERAND;
-      cm_ev_slot   = iss_verr_slot_c;
-      cm_ev_addr   = {{(XLen - 7) {1'b0}}, iss_verr_idx_c, iss_verr_gran_c};
-      cm_ev_syn    = {1'b0, iss_verr_syn_c};
-    end else if (take_exc && acc_ecc) begin
-      cm_ev_valid  = 1'b1;
-      cm_ev_ue     = vm_aerr_ue_c;
-      cm_ev_array  = LDSP_ARR_ACC;
-      cm_ev_source = LDSP_SRC_OPERAND;
-      cm_ev_slot   = LDSP_SLOT_VM;
-      cm_ev_addr   = {{(XLen - 6) {1'b0}}, vm_acc_idx_c, vm_aerr_lane_c};
-      cm_ev_syn    = {1'b0, vm_aerr_syn_c};
-    end else if (take_exc && data_ecc) begin
-      cm_ev_valid  = 1'b1;
-      cm_ev_ue     = ls_derr_ue_c;
-      cm_ev_array  = LDSP_ARR_DTCM;
-      cm_ev_source = LDSP_SRC_LOAD;
-      cm_ev_slot   = LDSP_SLOT_LS;
-      cm_ev_addr   = {{(XLen - 16) {1'b0}}, ls_derr_addr_c};
-      cm_ev_syn    = {1'b0, ls_derr_syn_c};
+    first_read = {ErrW{1'b0}};
+    for (read = NReads - 1; read >= 0; read = read - 1) begin
+      if (read_hit[read]) first_read = read_record[read*ErrW+:ErrW];
+    end
+  end
+
+  always @(*) begin
+    if (ls_par_err_c) parity_slot = LDSP_SLOT_LS;
+    else if (vm_par_err_c) parity_slot = LDSP_SLOT_VM;
+    else if (va_par_err_c) parity_slot = LDSP_SLOT_VA;
+    else parity_slot = LDSP_SLOT_SB;
+  end
+
+  always @(*) begin
+    if (take_refetch) begin
+      cm_ev_valid = parity_err || pc_mismatch;
+      {cm_ev_ue, cm_ev_array, cm_ev_source, cm_ev_slot, cm_ev_addr, cm_ev_syn} = {
+        1'b0,
+        parity_err ? LDSP_ARR_PIPE : LDSP_ARR_CTRL,
+        LDSP_SRC_CHECK,
+        parity_slot,
+        parity_err ? {XLen{1'b0}} : PcLogIndex,
+        8'd0
+      };
+    end else begin
+      cm_ev_valid = take_exc && ecc_err;
+      {cm_ev_ue, cm_ev_array, cm_ev_source, cm_ev_slot, cm_ev_addr, cm_ev_syn} = first_read;
     end
   end
 
