@@ -64,7 +64,7 @@ module ldsp_errctl (
     output wire [ 31:0] ec_macbusy,
     output wire [ 31:0] ec_stalls,
     output wire [ 31:0] ec_replays,
-    output wire         err_irq_o
+    output wire         ec_err_irq
 );
 
   // The shared includes define more names than this unit uses.
@@ -247,7 +247,7 @@ module ldsp_errctl (
   assign ec_trec_info = info_word(trec_valid_q, trec_overflow_q, trec_q);
   assign ec_trec_addr = trec_q[RecAddrLo+:XLen];
   assign ec_trec_pc   = {{(XLen - PcW) {1'b0}}, trec_q[RecPcLo+:PcW]};
-  assign err_irq_o    = errirq_q;
+  assign ec_err_irq   = errirq_q;
 
   // ERROR COUNTERS
   // Two events of one array in a cycle both count, so the step can be two or more.
