@@ -42,7 +42,7 @@ module ldsp_align (
     output wire [ 1:0] fe_align_step,
     output wire        fe_restart,     // the buffer holds another path than the PC needs
     output wire [10:0] fe_align_line,
-    output wire [ 1:0] fe_align_entry
+    output wire [ 2:0] fe_align_entry  // last syllable of the bundle when it is known
 );
 
   localparam integer PcW = 15;
@@ -127,7 +127,9 @@ module ldsp_align (
   assign fe_align_take = dec_take_d && ready;
   assign fe_advance = fe_align_take ? fe_release : 2'd0;
   assign fe_align_line = line;
-  assign fe_align_entry = offset;
+  // Fetch restarts with loop prediction from the end of this bundle, because
+  // a bundle that straddles a loop end must not loop back.
+  assign fe_align_entry = (head_present && head_match) ? span - 3'd1 : {1'b0, offset};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) pc_q <= {PcW{1'b0}};

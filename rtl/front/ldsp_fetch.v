@@ -70,15 +70,16 @@ module ldsp_fetch (
   wire [         1:0] align_step;
   wire                align_restart;
   wire [   LineW-1:0] align_line;
-  wire [         1:0] align_entry;
+  wire [         2:0] align_entry;
 
   // LAST GRANTED REQUEST
   reg                 last_v_q;  // fetch follows on from the last request
   reg                 last_pend_q;  // the last request was dropped and is read again
   reg                 inflight_q;  // the last request was granted in the previous cycle
   reg                 restart_q;  // a two-line read at the aligner PC is due
+  reg  [         2:0] restart_entry_q;
   reg  [   LineW-1:0] last_line_q;
-  reg  [         1:0] last_entry_q;
+  reg  [         2:0] last_entry_q;
   reg                 last_pair_q;
 
   // SUCCESSOR OF THE LAST REQUEST
@@ -107,7 +108,7 @@ module ldsp_fetch (
 
   ldsp_loop_pred u_pred1 (
       .line       (last_line1),
-      .entry      (2'd0),
+      .entry      (3'd0),
       .count0     (count_after0[CountW-1:0]),
       .count1     (count_after0[2*CountW-1:CountW]),
       .end_line0  (loop_last[12:2]),
@@ -128,7 +129,7 @@ module ldsp_fetch (
   wire [LineW-1:0] succ_last_line = succ_level ? loop_last[25:15] : loop_last[12:2];
   wire [LineW-1:0] succ_line = succ_back ? succ_start[PcW-1:4] :
       (line1_live ? last_line_q + 11'd2 : last_line1);
-  wire [1:0] succ_entry = succ_back ? succ_start[3:2] : 2'd0;
+  wire [2:0] succ_entry = succ_back ? {1'b0, succ_start[3:2]} : 3'd0;
   wire succ_pair = succ_back && (succ_start[PcW-1:4] != succ_last_line);
   wire [CountW*2-1:0] succ_count = line1_live ? count_after1 : count_after0;
 
@@ -145,7 +146,7 @@ module ldsp_fetch (
   // F1 REQUEST
   wire req_pair = restart_q || (reread ? last_pair_q : succ_pair);
   wire [LineW-1:0] req_line = restart_q ? align_line : (reread ? last_line_q : succ_line);
-  wire [1:0] req_entry = restart_q ? align_entry : (reread ? last_entry_q : succ_entry);
+  wire [2:0] req_entry = restart_q ? restart_entry_q : (reread ? last_entry_q : succ_entry);
   wire [2:0] incoming = capture ? cap_count : 3'd0;
   wire [3:0] demand = {1'b0, occupancy} + {1'b0, incoming} + (req_pair ? 4'd2 : 4'd1);
   wire room = demand <= ({1'b0, Entries} + {2'b00, release_count});
@@ -164,21 +165,25 @@ module ldsp_fetch (
       last_pend_q <= 1'b0;
       inflight_q <= 1'b0;
       restart_q <= 1'b1;
+      restart_entry_q <= 3'd0;
       last_line_q <= {LineW{1'b0}};
-      last_entry_q <= 2'd0;
+      last_entry_q <= 3'd0;
       last_pair_q <= 1'b0;
     end else if (cm_squash || (sc_redirect_r && !pt_gnt_f1) || (!sc_redirect_r && align_restart)) begin
       last_v_q <= 1'b0;
       last_pend_q <= 1'b0;
       inflight_q <= 1'b0;
       restart_q <= 1'b1;
+      if (cm_squash) restart_entry_q <= {1'b0, cm_restart_pc[3:2]};
+      else if (sc_redirect_r) restart_entry_q <= {1'b0, sc_target_r[3:2]};
+      else restart_entry_q <= align_entry;
     end else if (sc_redirect_r) begin
       last_v_q <= 1'b1;
       last_pend_q <= 1'b0;
       inflight_q <= 1'b1;
       restart_q <= 1'b0;
       last_line_q <= sc_target_r[PcW-1:4];
-      last_entry_q <= sc_target_r[3:2];
+      last_entry_q <= {1'b0, sc_target_r[3:2]};
       last_pair_q <= 1'b1;
     end else if (line_gnt) begin
       last_v_q <= 1'b1;

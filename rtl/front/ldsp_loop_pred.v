@@ -1,7 +1,7 @@
 // Loop-end prediction for one fetched program line.
 module ldsp_loop_pred (
     input  wire [10:0] line,         // program line index
-    input  wire [ 1:0] entry,        // syllable where the fetch path enters the line
+    input  wire [ 2:0] entry,        // syllable where the path enters the line, 4 and up past it
     input  wire [31:0] count0,
     input  wire [31:0] count1,
     input  wire [10:0] end_line0,    // line of the last syllable of loop 0
@@ -15,8 +15,8 @@ module ldsp_loop_pred (
 );
 
   // LOOP ENDS ON THE PATH
-  wire hit0 = (line == end_line0) && (entry <= end_offset0) && (count0 != 32'd0);
-  wire hit1 = (line == end_line1) && (entry <= end_offset1) && (count1 != 32'd0);
+  wire hit0 = (line == end_line0) && (entry <= {1'b0, end_offset0}) && (count0 != 32'd0);
+  wire hit1 = (line == end_line1) && (entry <= {1'b0, end_offset1}) && (count1 != 32'd0);
   wire many0 = (count0[31:1] != 31'd0);
   wire many1 = (count1[31:1] != 31'd0);
 

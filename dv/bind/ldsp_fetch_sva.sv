@@ -1,0 +1,83 @@
+// Bound checks for fetch: buffer bounds, capture and the D stage handshake.
+module ldsp_fetch_sva (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [  2:0] occupancy,
+    input logic         inflight_q,
+    input logic         capture,
+    input logic         line1_live,
+    input logic         flush,
+    input logic [  1:0] advance,
+    input logic         fe_req_f1,
+    input logic         fe_redirect_f1,
+    input logic         fe_v_d,
+    input logic         dec_take_d,
+    input logic [ 14:0] fe_pc_d,
+    input logic [127:0] fe_syl_d,
+    input logic [  2:0] fe_len_d,
+    input logic [ 14:0] fe_next_pc_d
+);
+
+  // BUFFER BOUNDS
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) occupancy <= 3'd4);
+
+  a_capture_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    capture |-> ({1'b0, occupancy} + (line1_live ? 4'd2 : 4'd1) <= 4'd4));
+
+  a_advance_held :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    {1'b0, advance} <= occupancy);
+
+  a_capture_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) capture |-> inflight_q);
+
+  // REQUEST
+  a_redirect_is_request :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_redirect_f1 |-> fe_req_f1);
+
+  // D STAGE
+  a_length_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fe_v_d |-> (fe_len_d >= 3'd1) && (fe_len_d <= 3'd4));
+
+  a_take_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_take_d |-> fe_v_d);
+
+  // A bundle that is not taken stays put unless fetch is redirected. The
+  // syllables past its end may change as the next line arrives.
+  logic [127:0] bundle_syl;
+
+  always_comb begin
+    for (int index = 0; index < 4; index++) begin
+      bundle_syl[32*index+:32] = (index < fe_len_d) ? fe_syl_d[32*index+:32] : 32'd0;
+    end
+  end
+
+  a_held_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fe_v_d && !dec_take_d && !flush |=>
+      fe_v_d && $stable(fe_pc_d) && $stable(bundle_syl) && $stable(fe_len_d)
+      && $stable(fe_next_pc_d));
+
+endmodule
+
+bind ldsp_fetch ldsp_fetch_sva u_fetch_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .occupancy     (occupancy),
+    .inflight_q    (inflight_q),
+    .capture       (capture),
+    .line1_live    (line1_live),
+    .flush         (flush),
+    .advance       (advance),
+    .fe_req_f1     (fe_req_f1),
+    .fe_redirect_f1(fe_redirect_f1),
+    .fe_v_d        (fe_v_d),
+    .dec_take_d    (dec_take_d),
+    .fe_pc_d       (fe_pc_d),
+    .fe_syl_d      (fe_syl_d),
+    .fe_len_d      (fe_len_d),
+    .fe_next_pc_d  (fe_next_pc_d)
+);

@@ -1,0 +1,951 @@
+// Fetch and program TCM against a model of the ISA sequencing and loop rules.
+`timescale 1ns / 1ps
+
+module ldsp_fetch_tb;
+
+  localparam int Syllables = 8192;
+  localparam int Words = 4096;
+  localparam int PcMask = 32'h7fff;
+  localparam int ScratchWord = 3968;  // words from here up belong to the DMA checks
+  localparam int ProgramTop = 32'h6000;  // scenarios are laid out below this byte address
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint cycle = 0;
+
+  always #5 clk = !clk;
+
+  // FETCH PORTS
+  logic fe_v_d;
+  logic [14:0] fe_pc_d;
+  logic [127:0] fe_syl_d;
+  logic [2:0] fe_len_d;
+  logic fe_nostop_d;
+  logic [215:0] fe_cw_d;
+  logic [35:0] fe_cw_addr_d;
+  logic [1:0] fe_cw_n_d;
+  logic [14:0] fe_next_pc_d;
+  logic [1:0] fe_lpback_d;
+  logic [1:0] fe_lpend_d;
+  logic dec_take_d;
+  logic sc_redirect_r;
+  logic [14:0] sc_target_r;
+  logic sc_loop_set_r;
+  logic sc_loop_lvl_r;
+  logic [14:0] sc_loop_ls_r;
+  logic [14:0] sc_loop_le_r;
+  logic [31:0] sc_loop_cnt_r;
+  logic iss_issue_r;
+  logic [1:0] dec_lpend_r;
+  logic cm_squash = 1'b0;
+  logic [14:0] cm_restart_pc = '0;
+  logic [14:0] cm_ls0 = '0;
+  logic [14:0] cm_le0 = '0;
+  logic [31:0] cm_lc0 = '0;
+  logic [14:0] cm_ls1 = '0;
+  logic [14:0] cm_le1 = '0;
+  logic [31:0] cm_lc1 = '0;
+  logic cm_fetch_en = 1'b0;
+  logic fe_req_f1;
+  logic fe_redirect_f1;
+  logic [10:0] fe_line_f1;
+  logic pt_gnt_f1;
+  logic [143:0] pt_line0_f2;
+  logic [143:0] pt_line1_f2;
+
+  // DMA PORTS
+  logic axi_pt_req = 1'b0;
+  logic axi_pt_we = 1'b0;
+  logic [11:0] axi_pt_addr = '0;
+  logic [63:0] axi_pt_wdata = '0;
+  logic [7:0] axi_pt_wstrb = '0;
+  logic pt_dma_gnt;
+  logic pt_dma_rsp;
+  logic [63:0] pt_dma_rdata;
+  logic pt_dma_ce;
+  logic pt_dma_ue;
+  logic [7:0] pt_dma_syn;
+  logic pt_poison_ev;
+  logic [14:0] pt_poison_addr;
+  logic [7:0] pt_poison_syn;
+  logic pt_rep_gnt;
+  logic pt_scr_gnt;
+  logic pt_scr_rsp;
+  logic pt_scr_ce;
+  logic pt_scr_ue;
+  logic [7:0] pt_scr_syn;
+
+  ldsp_fetch u_fetch (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fe_v_d        (fe_v_d),
+      .fe_pc_d       (fe_pc_d),
+      .fe_syl_d      (fe_syl_d),
+      .fe_len_d      (fe_len_d),
+      .fe_nostop_d   (fe_nostop_d),
+      .fe_cw_d       (fe_cw_d),
+      .fe_cw_addr_d  (fe_cw_addr_d),
+      .fe_cw_n_d     (fe_cw_n_d),
+      .fe_next_pc_d  (fe_next_pc_d),
+      .fe_lpback_d   (fe_lpback_d),
+      .fe_lpend_d    (fe_lpend_d),
+      .dec_take_d    (dec_take_d),
+      .sc_redirect_r (sc_redirect_r),
+      .sc_target_r   (sc_target_r),
+      .sc_loop_set_r (sc_loop_set_r),
+      .sc_loop_lvl_r (sc_loop_lvl_r),
+      .sc_loop_ls_r  (sc_loop_ls_r),
+      .sc_loop_le_r  (sc_loop_le_r),
+      .sc_loop_cnt_r (sc_loop_cnt_r),
+      .iss_issue_r   (iss_issue_r),
+      .dec_lpend_r   (dec_lpend_r),
+      .cm_squash     (cm_squash),
+      .cm_restart_pc (cm_restart_pc),
+      .cm_ls0        (cm_ls0),
+      .cm_le0        (cm_le0),
+      .cm_lc0        (cm_lc0),
+      .cm_ls1        (cm_ls1),
+      .cm_le1        (cm_le1),
+      .cm_lc1        (cm_lc1),
+      .cm_fetch_en   (cm_fetch_en),
+      .fe_req_f1     (fe_req_f1),
+      .fe_redirect_f1(fe_redirect_f1),
+      .fe_line_f1    (fe_line_f1),
+      .pt_gnt_f1     (pt_gnt_f1),
+      .pt_line0_f2   (pt_line0_f2),
+      .pt_line1_f2   (pt_line1_f2)
+  );
+
+  ldsp_ptcm u_ptcm (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fe_req_f1     (fe_req_f1),
+      .fe_redirect_f1(fe_redirect_f1),
+      .fe_line_f1    (fe_line_f1),
+      .pt_gnt_f1     (pt_gnt_f1),
+      .pt_line0_f2   (pt_line0_f2),
+      .pt_line1_f2   (pt_line1_f2),
+      .axi_pt_req    (axi_pt_req),
+      .axi_pt_we     (axi_pt_we),
+      .axi_pt_addr   (axi_pt_addr),
+      .axi_pt_wdata  (axi_pt_wdata),
+      .axi_pt_wstrb  (axi_pt_wstrb),
+      .pt_dma_gnt    (pt_dma_gnt),
+      .pt_dma_rsp    (pt_dma_rsp),
+      .pt_dma_rdata  (pt_dma_rdata),
+      .pt_dma_ce     (pt_dma_ce),
+      .pt_dma_ue     (pt_dma_ue),
+      .pt_dma_syn    (pt_dma_syn),
+      .pt_poison_ev  (pt_poison_ev),
+      .pt_poison_addr(pt_poison_addr),
+      .pt_poison_syn (pt_poison_syn),
+      .rep_pt_req    (1'b0),
+      .rep_pt_addr   (12'd0),
+      .rep_pt_code   (72'd0),
+      .pt_rep_gnt    (pt_rep_gnt),
+      .scr_pt_req    (1'b0),
+      .scr_pt_addr   (12'd0),
+      .pt_scr_gnt    (pt_scr_gnt),
+      .pt_scr_rsp    (pt_scr_rsp),
+      .pt_scr_ce     (pt_scr_ce),
+      .pt_scr_ue     (pt_scr_ue),
+      .pt_scr_syn    (pt_scr_syn)
+  );
+
+  // ERRORS
+  int errors = 0;
+
+  task automatic fail(input string text);
+    errors++;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, text);
+  endtask
+
+  // HSIAO CODE FOR 64-BIT WORDS
+  // Data columns are the 8-bit values of weight 3 in increasing order, then
+  // those of weight 5; check bit i has column 1 << i.
+  logic [7:0] column[64];
+
+  initial begin
+    int found = 0;
+    for (int weight = 3; weight <= 5; weight += 2) begin
+      for (int value = 1; value < 256; value++) begin
+        if ($countones(value) == weight && found < 64) begin
+          column[found] = 8'(value);
+          found++;
+        end
+      end
+    end
+  end
+
+  function automatic logic [7:0] encode(input logic [63:0] data);
+    logic [7:0] check = '0;
+    for (int index = 0; index < 64; index++) begin
+      if (data[index]) check ^= column[index];
+    end
+    return check;
+  endfunction
+
+  // PROGRAM IMAGE AND BACKDOOR
+  logic [31:0] image[Syllables];
+  logic [63:0] scratch[Words];  // expected data of the DMA words
+
+  task automatic poke(input int word, input logic [63:0] data, input logic [7:0] check);
+    int row = word >> 2;
+    case ({word[1], word[0]})
+      2'b00: begin
+        u_ptcm.g_bank[0].u_word0.g_1024x64.u_macro.mem[row] = data;
+        u_ptcm.g_bank[0].u_check.g_1024x16.u_macro.mem[row][7:0] = check;
+      end
+      2'b01: begin
+        u_ptcm.g_bank[0].u_word1.g_1024x64.u_macro.mem[row] = data;
+        u_ptcm.g_bank[0].u_check.g_1024x16.u_macro.mem[row][15:8] = check;
+      end
+      2'b10: begin
+        u_ptcm.g_bank[1].u_word0.g_1024x64.u_macro.mem[row] = data;
+        u_ptcm.g_bank[1].u_check.g_1024x16.u_macro.mem[row][7:0] = check;
+      end
+      default: begin
+        u_ptcm.g_bank[1].u_word1.g_1024x64.u_macro.mem[row] = data;
+        u_ptcm.g_bank[1].u_check.g_1024x16.u_macro.mem[row][15:8] = check;
+      end
+    endcase
+  endtask
+
+  function automatic logic [71:0] peek(input int word);
+    int row = word >> 2;
+    logic [63:0] data;
+    logic [15:0] check;
+    case ({word[1], word[0]})
+      2'b00: begin
+        data  = u_ptcm.g_bank[0].u_word0.g_1024x64.u_macro.mem[row];
+        check = u_ptcm.g_bank[0].u_check.g_1024x16.u_macro.mem[row];
+        return {check[7:0], data};
+      end
+      2'b01: begin
+        data  = u_ptcm.g_bank[0].u_word1.g_1024x64.u_macro.mem[row];
+        check = u_ptcm.g_bank[0].u_check.g_1024x16.u_macro.mem[row];
+        return {check[15:8], data};
+      end
+      2'b10: begin
+        data  = u_ptcm.g_bank[1].u_word0.g_1024x64.u_macro.mem[row];
+        check = u_ptcm.g_bank[1].u_check.g_1024x16.u_macro.mem[row];
+        return {check[7:0], data};
+      end
+      default: begin
+        data  = u_ptcm.g_bank[1].u_word1.g_1024x64.u_macro.mem[row];
+        check = u_ptcm.g_bank[1].u_check.g_1024x16.u_macro.mem[row];
+        return {check[15:8], data};
+      end
+    endcase
+  endfunction
+
+  function automatic logic [63:0] word_data(input int word);
+    return {image[(2 * word + 1) % Syllables], image[(2 * word) % Syllables]};
+  endfunction
+
+  task automatic store_word(input int word);
+    logic [63:0] data = word_data(word);
+    poke(word, data, encode(data));
+  endtask
+
+  // BUNDLE WRITER
+  // Bundles written since the last flush are tracked by word so that only
+  // those words go through the backdoor.
+  bit dirty[Words];
+
+  task automatic emit(inout int pc, input int length);
+    for (int index = 0; index < length; index++) begin
+      int at = ((pc >> 2) + index) % Syllables;
+      image[at] = {index == length - 1, 31'($urandom)};
+      dirty[at>>1] = 1'b1;
+    end
+    pc = (pc + 4 * length) & PcMask;
+  endtask
+
+  task automatic flush_image();
+    for (int word = 0; word < Words; word++) begin
+      if (dirty[word]) store_word(word);
+      dirty[word] = 1'b0;
+    end
+  endtask
+
+  function automatic int bundle_length(input int pc);
+    for (int index = 0; index < 4; index++) begin
+      if (image[((pc >> 2) + index) % Syllables][31]) return index + 1;
+    end
+    return 4;
+  endfunction
+
+  // ISA MODEL
+  // One bundle at a time in program order, with the loop rule of both levels.
+  int model_pc;
+  int model_ls[2];
+  int model_le[2];
+  int unsigned model_lc[2];
+
+  task automatic model_sequential(input int pc, input int length, output int next,
+                                  output logic [1:0] at_end, output logic [1:0] back);
+    int finish = (pc + 4 * length) & PcMask;
+    at_end[0] = (finish == model_le[0]) && (model_lc[0] >= 1);
+    at_end[1] = (finish == model_le[1]) && (model_lc[1] >= 1);
+    back = 2'b00;
+    next = finish;
+    if (at_end[0] && model_lc[0] > 1) begin
+      back[0] = 1'b1;
+      next = model_ls[0];
+    end else if (at_end[1] && model_lc[1] > 1) begin
+      back[1] = 1'b1;
+      next = model_ls[1];
+    end
+  endtask
+
+  // ACTIONS AT R
+  // A bundle acts as a taken branch or a loop setup on a chosen visit, or on
+  // every visit when the visit number is zero.
+  typedef enum logic [1:0] {
+    ACT_NONE,
+    ACT_BRANCH,
+    ACT_LOOP
+  } action_kind_e;
+
+  typedef struct packed {
+    action_kind_e kind;
+    logic [14:0]  target;
+    logic         level;
+    logic [12:0]  body;  // loop body length in syllables
+    logic [31:0]  count;
+  } action_t;
+
+  action_t act_every[int];
+  action_t act_visit[longint];
+  int visits[int];
+
+  function automatic action_t lookup(input int pc);
+    int visit = (visits.exists(pc) ? visits[pc] : 0) + 1;
+    longint key = longint'(pc) * 4096 + visit;
+    action_t none = '{kind: ACT_NONE, default: '0};
+    if (act_visit.exists(key)) return act_visit[key];
+    if (act_every.exists(pc)) return act_every[pc];
+    return none;
+  endfunction
+
+  function automatic action_t branch_to(input int target);
+    return '{kind: ACT_BRANCH, target: 15'(target), default: '0};
+  endfunction
+
+  function automatic action_t loop_of(input int level, input int body, input int count);
+    return '{kind: ACT_LOOP, level: level[0], body: 13'(body), count: count, default: '0};
+  endfunction
+
+  // R STAGE
+  logic r_v = 1'b0;
+  logic [14:0] r_pc;
+  logic [2:0] r_len;
+  logic [14:0] r_next;
+  logic [1:0] r_lpend;
+  logic [1:0] r_lpback;
+  logic [127:0] r_syl;
+  logic [215:0] r_cw;
+  logic [35:0] r_cw_addr;
+  logic [1:0] r_cw_n;
+  action_t r_act;
+  logic stall_q = 1'b0;
+  logic hold = 1'b0;  // keeps R from issuing while the image is rewritten
+  int stall_percent = 0;
+
+  wire [14:0] r_loop_start = r_pc + {10'd0, r_len, 2'b00};
+  wire [14:0] r_loop_end = r_loop_start + {r_act.body, 2'b00};
+
+  assign iss_issue_r = r_v && !stall_q && !hold && !cm_squash;
+  assign sc_redirect_r = iss_issue_r && (r_act.kind != ACT_NONE);
+  assign sc_loop_set_r = iss_issue_r && (r_act.kind == ACT_LOOP);
+  assign sc_target_r = (r_act.kind == ACT_BRANCH) ? r_act.target :
+      ((r_act.count == 0) ? r_loop_end : r_loop_start);
+  assign sc_loop_lvl_r = r_act.level;
+  assign sc_loop_ls_r = r_loop_start;
+  assign sc_loop_le_r = r_loop_end;
+  assign sc_loop_cnt_r = r_act.count;
+  assign dec_lpend_r = r_lpend;
+  assign dec_take_d = fe_v_d && (!r_v || iss_issue_r) && !sc_redirect_r && !cm_squash;
+
+  // ISSUE CHECK
+  // Every issued bundle is compared with the model, and in timed runs the
+  // distance to the previous issue must be one cycle, or three after a
+  // redirect.
+  bit timed = 1'b0;
+  bit first_after_squash = 1'b1;
+  bit last_redirect = 1'b0;
+  longint last_issue = 0;
+  longint issued = 0;
+  longint timed_bundles = 0;
+  longint redirects_timed = 0;
+
+  task automatic check_issue();
+    int length = bundle_length(model_pc);
+    int next;
+    int first_word = model_pc >> 3;
+    int words = (((model_pc >> 2) & 1) + length + 1) / 2;
+    logic [1:0] at_end;
+    logic [1:0] back;
+    bit redirect = (r_act.kind != ACT_NONE);
+
+    if (r_pc != 15'(model_pc)) begin
+      fail($sformatf("issued pc %h, model expects %h", r_pc, model_pc));
+      model_pc = r_pc;
+      length = bundle_length(model_pc);
+    end
+    if (r_len != 3'(length)) fail($sformatf("pc %h length %0d, expected %0d", r_pc, r_len, length));
+    for (int index = 0; index < length; index++) begin
+      if (r_syl[32*index+:32] != image[((model_pc >> 2) + index) % Syllables]) begin
+        fail($sformatf("pc %h syllable %0d differs", r_pc, index));
+      end
+    end
+    if (r_cw_n != 2'(words)) fail($sformatf("pc %h covers %0d words, expected %0d", r_pc, r_cw_n, words));
+    for (int index = 0; index < words; index++) begin
+      int word = (first_word + index) % Words;
+      logic [63:0] data = word_data(word);
+      if (r_cw_addr[12*index+:12] != 12'(word)) fail($sformatf("pc %h word address %0d", r_pc, index));
+      if (r_cw[72*index+:72] != {encode(data), data}) fail($sformatf("pc %h code word %0d", r_pc, index));
+    end
+
+    model_sequential(model_pc, length, next, at_end, back);
+    if (r_lpend != at_end) fail($sformatf("pc %h loop end marks %b, expected %b", r_pc, r_lpend, at_end));
+    if (r_lpback != back) fail($sformatf("pc %h loop-back marks %b, expected %b", r_pc, r_lpback, back));
+    if (r_next != 15'(next)) fail($sformatf("pc %h successor %h, expected %h", r_pc, r_next, next));
+
+    // TIMING
+    if (timed && !first_after_squash) begin
+      longint gap = cycle - last_issue;
+      longint want = last_redirect ? 3 : 1;
+      if (gap != want) fail($sformatf("pc %h issued %0d cycles after the previous bundle, expected %0d", r_pc, gap, want));
+      timed_bundles++;
+      if (last_redirect) redirects_timed++;
+    end
+    first_after_squash = 1'b0;
+    last_issue = cycle;
+    last_redirect = redirect;
+    issued++;
+    visits[model_pc] = (visits.exists(model_pc) ? visits[model_pc] : 0) + 1;
+
+    // MODEL STEP
+    if (r_act.kind == ACT_BRANCH) begin
+      model_pc = r_act.target;
+    end else if (r_act.kind == ACT_LOOP) begin
+      model_ls[r_act.level] = r_loop_start;
+      model_le[r_act.level] = r_loop_end;
+      model_lc[r_act.level] = r_act.count;
+      model_pc = (r_act.count == 0) ? r_loop_end : r_loop_start;
+    end else begin
+      if (at_end[0]) model_lc[0]--;
+      if (at_end[1] && !back[0]) model_lc[1]--;
+      model_pc = next;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n) begin
+      if (iss_issue_r) check_issue();
+      if (cm_squash) begin
+        r_v <= 1'b0;
+      end else if (dec_take_d) begin
+        r_v <= 1'b1;
+        r_pc <= fe_pc_d;
+        r_len <= fe_len_d;
+        r_next <= fe_next_pc_d;
+        r_lpend <= fe_lpend_d;
+        r_lpback <= fe_lpback_d;
+        r_syl <= fe_syl_d;
+        r_cw <= fe_cw_d;
+        r_cw_addr <= fe_cw_addr_d;
+        r_cw_n <= fe_cw_n_d;
+        r_act <= lookup(int'(fe_pc_d));
+      end else if (iss_issue_r) begin
+        r_v <= 1'b0;
+      end
+      stall_q <= ($urandom_range(0, 99) < stall_percent);
+    end
+  end
+
+  // DMA AGENT
+  // One beat at a time over program words above ProgramTop and the scratch
+  // words, with single and double flips planted in scratch words.
+  int dma_percent = 0;
+  typedef struct {
+    longint due;
+    int word;
+    bit write;
+    bit partial;
+    logic [63:0] expect_data;
+    int expect_error;  // 0 clean, 1 correctable, 2 uncorrectable
+  } dma_beat_t;
+  dma_beat_t dma_queue[$];
+  int flipped[int];  // scratch word -> planted flips
+  longint dma_reads = 0;
+  longint dma_writes = 0;
+  longint dma_poisons = 0;
+
+  task automatic dma_start();
+    int word;
+    bit scratch_word = $urandom_range(0, 1);
+    if (scratch_word) word = ScratchWord + $urandom_range(0, Words - ScratchWord - 1);
+    else word = (ProgramTop >> 3) + $urandom_range(0, ScratchWord - (ProgramTop >> 3) - 1);
+    axi_pt_addr <= 12'(word);
+    axi_pt_we <= scratch_word && $urandom_range(0, 1);
+    axi_pt_wdata <= {$urandom, $urandom};
+    axi_pt_wstrb <= $urandom_range(0, 1) ? 8'hff : 8'($urandom_range(1, 254));
+    axi_pt_req <= 1'b1;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // Grant: the expected memory contents change here, because later beats
+      // to the same bank wait behind a read-modify-write.
+      if (axi_pt_req && pt_dma_gnt) begin
+        dma_beat_t beat;
+        int planted;
+        planted = flipped.exists(int'(axi_pt_addr)) ? flipped[int'(axi_pt_addr)] : 0;
+        beat.due = cycle + 2;
+        beat.word = axi_pt_addr;
+        beat.write = axi_pt_we;
+        beat.partial = axi_pt_we && (axi_pt_wstrb != 8'hff);
+        beat.expect_error = (!axi_pt_we || beat.partial) ? planted : 0;
+        beat.expect_data = scratch[axi_pt_addr];
+        if (axi_pt_we) begin
+          for (int index = 0; index < 8; index++) begin
+            if (axi_pt_wstrb[index]) scratch[axi_pt_addr][8*index+:8] = axi_pt_wdata[8*index+:8];
+          end
+          if (!beat.partial || planted == 1) flipped.delete(int'(axi_pt_addr));
+          if (beat.partial && planted == 2) flipped[int'(axi_pt_addr)] = 3;
+        end
+        dma_queue.push_back(beat);
+        axi_pt_req <= 1'b0;
+      end else if (!axi_pt_req && ($urandom_range(0, 99) < dma_percent)) begin
+        dma_start();
+      end
+
+      if (pt_dma_rsp) begin
+        if (dma_queue.size() == 0) begin
+          fail("DMA response without a beat");
+        end else begin
+          dma_beat_t beat;
+          beat = dma_queue.pop_front();
+          if (beat.due != cycle) fail($sformatf("DMA response %0d cycles late", cycle - beat.due));
+          if (!beat.write) begin
+            dma_reads++;
+            if (beat.expect_error < 2 && pt_dma_rdata != beat.expect_data) begin
+              fail($sformatf("DMA read of word %0d returned %h, expected %h", beat.word,
+                             pt_dma_rdata, beat.expect_data));
+            end
+          end else begin
+            dma_writes++;
+          end
+          if (pt_dma_ce != (beat.expect_error == 1)) fail($sformatf("DMA word %0d ce %b", beat.word, pt_dma_ce));
+          if (pt_dma_ue != (beat.expect_error >= 2)) fail($sformatf("DMA word %0d ue %b", beat.word, pt_dma_ue));
+          if (pt_poison_ev != (beat.partial && beat.expect_error >= 2)) fail($sformatf("DMA word %0d poison event %b", beat.word, pt_poison_ev));
+          if (pt_poison_ev) begin
+            dma_poisons++;
+            if (pt_poison_addr != 15'(beat.word * 8)) fail("poison address");
+          end
+        end
+      end else if (pt_poison_ev) begin
+        fail("poison event without a response");
+      end
+    end
+  end
+
+  // Flips are planted only while no beat is queued for that word.
+  task automatic plant_flip(input int word, input int flips);
+    logic [71:0] code = peek(word);
+    for (int index = 0; index < flips; index++) code[index*7+3] ^= 1'b1;
+    poke(word, code[63:0], code[71:64]);
+    flipped[word] = flips;
+  endtask
+
+  // SCENARIO CONTROL
+  int squash_percent = 0;
+
+  task automatic squash_to(input int pc);
+    @(negedge clk);
+    cm_restart_pc = 15'(pc);
+    cm_ls0 = 15'(model_ls[0]);
+    cm_le0 = 15'(model_le[0]);
+    cm_lc0 = model_lc[0];
+    cm_ls1 = 15'(model_ls[1]);
+    cm_le1 = 15'(model_le[1]);
+    cm_lc1 = model_lc[1];
+    model_pc = pc;
+    first_after_squash = 1'b1;
+    cm_squash = 1'b1;
+    @(negedge clk);
+    cm_squash = 1'b0;
+  endtask
+
+  // Issue stops when a run ends and stays stopped while the next image is
+  // written, so no bundle fetched from old contents reaches the checks.
+  task automatic start_at(input int pc);
+    hold = 1'b1;
+    @(negedge clk);
+    model_ls = '{0, 0};
+    model_le = '{0, 0};
+    model_lc = '{0, 0};
+    visits.delete();
+    flush_image();
+    squash_to(pc);
+    hold = 1'b0;
+  endtask
+
+  // Runs until the model has issued the given number of bundles. A run that
+  // goes quiet for 200 cycles is a hang.
+  task automatic run_bundles(input int count);
+    longint goal = issued + count;
+    longint quiet = 0;
+    longint seen = issued;
+    while (issued < goal) begin
+      @(negedge clk);
+      if (issued != seen) begin
+        seen  = issued;
+        quiet = 0;
+      end else if (++quiet > 200) begin
+        fail($sformatf("no bundle for 200 cycles, model pc %h", model_pc));
+        break;
+      end
+      if (squash_percent != 0 && $urandom_range(0, 999) < squash_percent) begin
+        squash_to(model_pc);
+      end
+    end
+    hold = 1'b1;
+  endtask
+
+  // PROGRAM SHAPES
+  int region = 0;
+
+  function automatic int next_region();
+    region = (region + 1) % 36;
+    return 32'h0200 + region * 32'h0240;
+  endfunction
+
+  // Emits count bundles of random length and returns their lengths.
+  task automatic emit_random(inout int pc, input int count);
+    for (int index = 0; index < count; index++) emit(pc, $urandom_range(1, 4));
+  endtask
+
+  // Body lengths of k bundles that start at the given offset and cover the
+  // given number of lines, or a zero sum when the draw misses.
+  task automatic draw_body(input int bundles, input int offset, input int lines, output int lengths[4],
+                           output int total);
+    for (int attempt = 0; attempt < 400; attempt++) begin
+      total = 0;
+      for (int index = 0; index < bundles; index++) begin
+        lengths[index] = $urandom_range(1, 4);
+        total += lengths[index];
+      end
+      if ((offset + total - 1) / 4 + 1 == lines) return;
+    end
+    total = 0;
+  endtask
+
+  // SEQUENTIAL STREAMS
+  task automatic test_sequential();
+    for (int shape = 0; shape < 3; shape++) begin
+      for (int offset = 0; offset < 4; offset++) begin
+        int base = next_region() + 4 * offset;
+        int pc = base;
+        for (int index = 0; index < 90; index++) begin
+          emit(pc, shape == 0 ? $urandom_range(1, 4) : (shape == 1 ? 4 : 1 + (index % 4)));
+        end
+        start_at(base);
+        run_bundles(80);
+      end
+    end
+  endtask
+
+  // BRANCH PENALTY
+  // A branch in the middle of a stream to every target offset with every
+  // target length, so that the target bundle may spill into the next line.
+  task automatic test_branches();
+    for (int offset = 0; offset < 4; offset++) begin
+      for (int length = 1; length <= 4; length++) begin
+        for (int source = 0; source < 4; source++) begin
+          int base = next_region() + 4 * source;
+          int pc = base;
+          int branch_pc;
+          int target;
+          emit_random(pc, 4);
+          branch_pc = pc;
+          emit_random(pc, 4);
+          target = ((pc + 64) & ~15) + 4 * offset;
+          pc = target;
+          emit(pc, length);
+          emit_random(pc, 8);
+          act_every.delete();
+          act_visit.delete();
+          act_every[branch_pc] = branch_to(target);
+          start_at(base);
+          run_bundles(14);
+        end
+      end
+    end
+  endtask
+
+  // LOOPS
+  // Loop body of k bundles covering n lines from every start offset, with
+  // the loop setup redirecting to the start.
+  task automatic build_loop(input int level, input int bundles, input int offset, input int lines,
+                            input int count, output int base, output int setup_pc,
+                            output int loop_start, output int loop_end, output bit ok);
+    int lengths[4];
+    int total;
+    int pc;
+    int setup_length = $urandom_range(1, 4);
+    draw_body(bundles, offset, lines, lengths, total);
+    ok = (total != 0);
+    if (!ok) return;
+    base = next_region();
+    pc = base;
+    emit_random(pc, 3);
+    // Pad so that the body starts at the wanted offset.
+    while ((((pc >> 2) + setup_length) & 3) != offset) emit(pc, 1);
+    setup_pc = pc;
+    emit(pc, setup_length);
+    loop_start = pc;
+    for (int index = 0; index < bundles; index++) emit(pc, lengths[index]);
+    loop_end = pc;
+    emit_random(pc, 10);
+    act_every[setup_pc] = loop_of(level, (loop_end - loop_start) >> 2, count);
+  endtask
+
+  int shape_seen[4][3];
+
+  task automatic test_loops();
+    int shapes = 0;
+    for (int bundles = 1; bundles <= 4; bundles++) begin
+      for (int lines = 1; lines <= 3; lines++) begin
+        for (int offset = 0; offset < 4; offset++) begin
+          for (int count = 1; count <= 3; count++) begin
+            int base, setup_pc, loop_start, loop_end;
+            bit ok;
+            act_every.delete();
+            act_visit.delete();
+            build_loop((bundles + offset + count) % 2, bundles, offset, lines, count, base, setup_pc,
+                       loop_start, loop_end, ok);
+            if (!ok) continue;
+            shapes++;
+            shape_seen[bundles-1][lines-1]++;
+            start_at(base);
+            run_bundles(4 + bundles * count + 8);
+          end
+        end
+      end
+    end
+    $display("loop shapes run: %0d", shapes);
+    for (int bundles = 1; bundles <= 4; bundles++) begin
+      $display("  %0d bundles over 1, 2, 3 lines: %0d %0d %0d", bundles, shape_seen[bundles-1][0],
+               shape_seen[bundles-1][1], shape_seen[bundles-1][2]);
+    end
+  endtask
+
+  // NESTED LOOPS
+  // Level 1 holds a level 0 loop that is set up on every outer iteration;
+  // the inner end either meets the outer end or lies before it.
+  task automatic test_nested();
+    for (int trial = 0; trial < 48; trial++) begin
+      int base = next_region();
+      int pc = base;
+      int outer_setup, outer_start, inner_setup, inner_start, inner_end, outer_end;
+      int leading = $urandom_range(0, 2);
+      int inner_bundles = $urandom_range(1, 3);
+      int trailing = trial % 2 ? 0 : $urandom_range(1, 2);
+      int outer_count = $urandom_range(1, 3);
+      int inner_count = $urandom_range(1, 3);
+      act_every.delete();
+      act_visit.delete();
+      emit_random(pc, 2);
+      outer_setup = pc;
+      emit(pc, $urandom_range(1, 4));
+      outer_start = pc;
+      emit_random(pc, leading);
+      inner_setup = pc;
+      emit(pc, $urandom_range(1, 4));
+      inner_start = pc;
+      emit_random(pc, inner_bundles);
+      inner_end = pc;
+      emit_random(pc, trailing);
+      outer_end = pc;
+      emit_random(pc, 8);
+      act_every[outer_setup] = loop_of(1, (outer_end - outer_start) >> 2, outer_count);
+      act_every[inner_setup] = loop_of(0, (inner_end - inner_start) >> 2, inner_count);
+      start_at(base);
+      run_bundles(2 + 1 + outer_count * (leading + 1 + inner_bundles * inner_count + trailing) + 6);
+    end
+  endtask
+
+  // TRANSFERS INSIDE A LOOP BODY
+  // At every body position and on every iteration: a branch out, a branch
+  // back to the loop start, a loop setup of the other level ending at the
+  // same address, and a branch to the bundle right after the loop end.
+  task automatic test_body_transfers();
+    for (int bundles = 1; bundles <= 4; bundles++) begin
+      for (int position = 0; position < bundles; position++) begin
+        for (int iteration = 1; iteration <= 3; iteration++) begin
+          for (int kind = 0; kind < 4; kind++) begin
+            int base, setup_pc, loop_start, loop_end, at;
+            int lines = $urandom_range(1, 3);
+            bit ok;
+            act_every.delete();
+            act_visit.delete();
+            build_loop(0, bundles, $urandom_range(0, 3), lines, 3, base, setup_pc, loop_start,
+                       loop_end, ok);
+            if (!ok) build_loop(0, bundles, 0, (bundles + 3) / 4 + 1, 3, base, setup_pc, loop_start,
+                                loop_end, ok);
+            if (!ok) continue;
+            at = loop_start;
+            for (int index = 0; index < position; index++) at += 4 * bundle_length(at);
+            case (kind)
+              0: act_visit[longint'(at) * 4096 + iteration] = branch_to(loop_end + 16);
+              1: act_visit[longint'(at) * 4096 + iteration] = branch_to(loop_start);
+              2: begin
+                int finish = at + 4 * bundle_length(at);
+                // A setup in the last bundle has an empty body, so it skips instead.
+                act_visit[longint'(at) * 4096 + iteration] =
+                    loop_of(1, (loop_end - finish) >> 2, finish == loop_end ? 0 : 2);
+              end
+              default: act_visit[longint'(at) * 4096 + iteration] = branch_to(loop_end);
+            endcase
+            start_at(base);
+            run_bundles(3 + 1 + 3 * bundles + 12);
+          end
+        end
+      end
+    end
+  endtask
+
+  // STRADDLED LOOP END
+  // The loop end falls inside the last body bundle, so the loop never closes
+  // while fetch, which sees only lines, still predicts the loop-back.
+  task automatic test_straddle();
+    timed = 1'b0;
+    for (int trial = 0; trial < 24; trial++) begin
+      int base, setup_pc, loop_start, loop_end, last;
+      bit ok;
+      act_every.delete();
+      act_visit.delete();
+      build_loop(trial % 2, $urandom_range(1, 3), $urandom_range(0, 3), $urandom_range(1, 3), 3,
+                 base, setup_pc, loop_start, loop_end, ok);
+      if (!ok) continue;
+      last = loop_start;
+      while (last + 4 * bundle_length(last) != loop_end) last += 4 * bundle_length(last);
+      if (last + 4 == loop_end) begin
+        int pc = last;
+        emit(pc, 2);
+        loop_end = pc;
+        emit_random(pc, 8);
+      end
+      act_every[setup_pc] = loop_of(trial % 2, (loop_end - loop_start - 4) >> 2, 3);
+      start_at(base);
+      run_bundles(20);
+    end
+    timed = 1'b1;
+  endtask
+
+  // RANDOM MIX
+  // Loops and branches with random stalls, DMA traffic, squashes with reload
+  // at random points and short fetch disables.
+  task automatic test_random();
+    timed = 1'b0;
+    stall_percent = 30;
+    dma_percent = 40;
+    squash_percent = 20;
+    for (int trial = 0; trial < 120; trial++) begin
+      int base, setup_pc, loop_start, loop_end;
+      bit ok;
+      act_every.delete();
+      act_visit.delete();
+      build_loop(trial % 2, $urandom_range(1, 4), $urandom_range(0, 3), $urandom_range(1, 3),
+                 $urandom_range(0, 3), base, setup_pc, loop_start, loop_end, ok);
+      if (!ok) continue;
+      if ($urandom_range(0, 1)) begin
+        act_visit[longint'(loop_start) * 4096 + 2] = branch_to(loop_end + 4 * $urandom_range(0, 6));
+      end
+      if (trial % 10 == 0) begin
+        for (int index = 0; index < 4; index++) begin
+          int word = ScratchWord + $urandom_range(0, Words - ScratchWord - 1);
+          if (!flipped.exists(word) && !axi_pt_req && dma_queue.size() == 0) plant_flip(word, 1 + index % 2);
+        end
+      end
+      start_at(base);
+      fork
+        run_bundles(30);
+        begin
+          repeat ($urandom_range(5, 25)) @(negedge clk);
+          cm_fetch_en = 1'b0;
+          repeat ($urandom_range(1, 6)) @(negedge clk);
+          cm_fetch_en = 1'b1;
+        end
+      join
+    end
+    stall_percent = 0;
+    dma_percent = 0;
+    squash_percent = 0;
+    repeat (10) @(negedge clk);
+  endtask
+
+  // COVERAGE
+  longint restarts = 0;
+  longint drops = 0;
+  longint fetch_denied = 0;
+  longint redirect_denied = 0;
+  longint pair_reads = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_fetch.align_restart && !cm_squash && !sc_redirect_r) restarts++;
+      if (u_fetch.drop) drops++;
+      if (fe_req_f1 && !pt_gnt_f1) fetch_denied++;
+      if (sc_redirect_r && !pt_gnt_f1) redirect_denied++;
+      if (u_fetch.line_gnt && u_fetch.req_pair && !u_fetch.restart_q) pair_reads++;
+    end
+  end
+
+  // MAIN
+  initial begin
+    int pc = 0;
+    void'($urandom(1));
+    for (int word = 0; word < Words; word++) dirty[word] = 1'b1;
+    while (pc < ProgramTop) emit(pc, $urandom_range(1, 4));
+    for (int index = ProgramTop >> 2; index < Syllables; index++) image[index] = $urandom;
+    #1;
+    flush_image();
+    for (int word = 0; word < Words; word++) scratch[word] = word_data(word);
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    cm_fetch_en = 1'b1;
+
+    timed = 1'b1;
+    test_sequential();
+    $display("sequential done: %0d bundles timed, errors %0d", timed_bundles, errors);
+    test_branches();
+    $display("branches done: %0d redirects timed, errors %0d", redirects_timed, errors);
+    test_loops();
+    $display("loops done: %0d bundles timed, errors %0d", timed_bundles, errors);
+    test_nested();
+    $display("nested loops done: errors %0d", errors);
+    test_body_transfers();
+    $display("body transfers done: %0d redirects timed, errors %0d", redirects_timed, errors);
+    test_straddle();
+    $display("straddled loop ends done: %0d aligner restarts, errors %0d", restarts, errors);
+    test_random();
+    $display("random mix done: %0d DMA reads, %0d writes, %0d poisoned, errors %0d", dma_reads,
+             dma_writes, dma_poisons, errors);
+
+    $display("%0d bundles issued, %0d timed, %0d redirects timed", issued, timed_bundles,
+             redirects_timed);
+    $display("aligner restarts %0d, dropped lines %0d, fetch reads refused %0d, redirects refused %0d, two-line loop reads %0d",
+             restarts, drops, fetch_denied, redirect_denied, pair_reads);
+    if (errors == 0 && issued > 0) $display("PASS");
+    else $display("FAIL (%0d errors)", errors);
+    $finish;
+  end
+
+endmodule
