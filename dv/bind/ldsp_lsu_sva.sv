@@ -1,0 +1,116 @@
+// Bound checks for the load-store unit and its store buffer.
+module ldsp_lsu_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        cm_squash,
+    input logic        ls_hold_e1,
+    input logic        ls_core_req_e1,
+    input logic [15:0] ls_core_bank_e1,
+    input logic        dt_core_gnt_e1,
+    input logic        overlap_block_e1,
+    input logic        full_block_e1,
+    input logic        alloc_e1,
+    input logic        ls_st_commit,
+    input logic        ls_drn_req,
+    input logic [15:0] ls_drn_bank,
+    input logic        dt_drn_gnt,
+    input logic        sb_full,
+    input logic        sb_drained,
+    input logic [ 3:0] sb_tail,
+    input logic [ 3:0] sb_commit,
+    input logic [ 3:0] sb_head,
+    input logic [ 7:0] sb_valid,
+    input logic [ 7:0] sb_committed
+);
+
+  localparam int ENTRIES = 8;
+
+  // Committed entries must form one run that starts at the head.
+  function automatic bit committed_run(input logic [7:0] committed, input logic [3:0] head);
+    bit seen_gap = 0;
+    for (int k = 0; k < ENTRIES; k++) begin
+      int index = (head + k) % ENTRIES;
+      if (!committed[index]) seen_gap = 1;
+      else if (seen_gap) return 0;
+    end
+    return 1;
+  endfunction
+
+  wire [3:0] occupancy = sb_tail - sb_head;
+
+  // NO OVERFLOW
+  a_alloc_not_full :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_e1 |-> !sb_full);
+
+  a_occupancy_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) occupancy <= ENTRIES);
+
+  a_valid_matches_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(sb_valid) == occupancy);
+
+  // IN-ORDER COMMIT AND DRAIN
+  a_commit_marks_valid_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ls_st_commit |-> sb_valid[sb_commit[2:0]] && !sb_committed[sb_commit[2:0]]);
+
+  a_committed_from_head :
+  assert property (@(posedge clk) disable iff (!rst_n) committed_run(sb_committed, sb_head));
+
+  a_drain_only_committed_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ls_drn_req |-> sb_valid[sb_head[2:0]] && sb_committed[sb_head[2:0]]);
+
+  a_drain_advances_head :
+  assert property (@(posedge clk) disable iff (!rst_n) sb_drained |=> sb_head == $past(
+      sb_head
+  ) + 4'd1);
+
+  a_head_moves_only_on_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) !sb_drained |=> sb_head == $past(sb_head));
+
+  a_drain_request_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ls_drn_req && !dt_drn_gnt |=> ls_drn_req && $stable(
+      ls_drn_bank
+  ));
+
+  // E1 REQUESTS
+  a_no_request_while_blocked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (overlap_block_e1 || full_block_e1) |-> !ls_core_req_e1);
+
+  a_hold_has_reason :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ls_hold_e1 |-> overlap_block_e1 || full_block_e1 || (ls_core_req_e1 && !dt_core_gnt_e1));
+
+  a_bank_set_latched :
+  assert property (@(posedge clk) disable iff (!rst_n || cm_squash)
+    ls_core_req_e1 && !dt_core_gnt_e1 |=> ls_core_req_e1 && $stable(
+      ls_core_bank_e1
+  ));
+
+endmodule
+
+bind ldsp_lsu ldsp_lsu_sva u_lsu_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .cm_squash       (cm_squash),
+    .ls_hold_e1      (ls_hold_e1),
+    .ls_core_req_e1  (ls_core_req_e1),
+    .ls_core_bank_e1 (ls_core_bank_e1),
+    .dt_core_gnt_e1  (dt_core_gnt_e1),
+    .overlap_block_e1(overlap_block_e1),
+    .full_block_e1   (full_block_e1),
+    .alloc_e1        (alloc_e1),
+    .ls_st_commit    (ls_st_commit),
+    .ls_drn_req      (ls_drn_req),
+    .ls_drn_bank     (ls_drn_bank),
+    .dt_drn_gnt      (dt_drn_gnt),
+    .sb_full         (sb_full),
+    .sb_drained      (u_stbuf.drained),
+    .sb_tail         (u_stbuf.tail_ptr),
+    .sb_commit       (u_stbuf.commit_ptr),
+    .sb_head         (u_stbuf.head_ptr),
+    .sb_valid        (u_stbuf.valid),
+    .sb_committed    (u_stbuf.committed)
+);

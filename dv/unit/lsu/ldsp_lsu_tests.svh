@@ -1,0 +1,300 @@
+// Directed and random sequences for the load-store testbench.
+
+// VECTOR ACCESSES AT EVERY HALFWORD OFFSET
+task automatic test_vector_offsets();
+  for (int off = 0; off < 64; off += 2) begin
+    logic [31:0] addr = 32'h1000 + 32'(off) * 65;
+    addr[0] = 1'b0;
+    push(make_op(LDSP_LS_VST, addr, random_data()));
+    push(make_op(LDSP_LS_VLD, addr, '0));
+    push(make_op(LDSP_LS_VLD, addr - 2, '0));
+    push(make_op(LDSP_LS_LW, addr & ~32'd3, '0));
+    push(make_op(LDSP_LS_LH, addr + 30, '0));
+  end
+  drain_all();
+endtask
+
+// SCALAR ACCESSES OF EVERY SIZE AND BYTE OFFSET
+task automatic test_scalar_sizes();
+  logic [3:0] ops[8] = '{
+      LDSP_LS_SB,
+      LDSP_LS_SH,
+      LDSP_LS_SW,
+      LDSP_LS_LB,
+      LDSP_LS_LBU,
+      LDSP_LS_LH,
+      LDSP_LS_LHU,
+      LDSP_LS_LW
+  };
+  for (int off = 0; off < 8; off++) begin
+    foreach (ops[k]) begin
+      push(make_op(ops[k], 32'h2000 + 32'(off) + 32'(k) * 8, random_data()));
+    end
+  end
+  for (int off = 0; off < 16; off++) begin
+    push(make_op(LDSP_LS_SB, 32'h2100 + 32'(off), random_data()));
+    push(make_op(LDSP_LS_LW, 32'h2100 + 32'(off & ~3), '0));
+  end
+  drain_all();
+endtask
+
+// STORES FOLLOWED BY OVERLAPPING LOADS
+task automatic test_overlap();
+  bubble_percent = 0;
+  for (int i = 0; i < 200; i++) begin
+    logic [31:0] addr = 32'h2800 + 32'($urandom_range(0, 255));
+    logic [3:0] store_ops[4] = '{LDSP_LS_SB, LDSP_LS_SH, LDSP_LS_SW, LDSP_LS_VST};
+    logic [3:0] load_ops[6] = '{
+        LDSP_LS_LB,
+        LDSP_LS_LBU,
+        LDSP_LS_LH,
+        LDSP_LS_LHU,
+        LDSP_LS_LW,
+        LDSP_LS_VLD
+    };
+    logic [3:0] st = store_ops[$urandom_range(0, 3)];
+    logic [3:0] ld = load_ops[$urandom_range(0, 5)];
+    logic [31:0] st_addr = addr & ~32'(op_bytes(st) == 32 ? 1 : op_bytes(st) - 1);
+    logic [31:0] ld_addr = st_addr + 32'($urandom_range(0, 8)) - 4;
+    ld_addr = ld_addr & ~32'(op_bytes(ld) == 32 ? 1 : op_bytes(ld) - 1);
+    push(make_op(st, st_addr, random_data()));
+    push(make_op(ld, ld_addr, '0));
+  end
+  drain_all();
+  bubble_percent = 20;
+endtask
+
+// BACK-TO-BACK ODD-HALFWORD VECTOR STORES FILL THE BUFFER
+task automatic test_fill();
+  bubble_percent = 0;
+  for (int i = 0; i < 24; i++) push(make_op(LDSP_LS_VST, 32'h3002 + 32'(i) * 36, random_data()));
+  for (int i = 0; i < 24; i++) push(make_op(LDSP_LS_VLD, 32'h3002 + 32'(i) * 36, '0));
+  drain_all();
+  bubble_percent = 20;
+endtask
+
+// RANDOM TRAFFIC
+function automatic op_t random_op(input int lo, input int hi);
+  logic [3:0] ops[10] = '{
+      LDSP_LS_LB,
+      LDSP_LS_LBU,
+      LDSP_LS_LH,
+      LDSP_LS_LHU,
+      LDSP_LS_LW,
+      LDSP_LS_VLD,
+      LDSP_LS_SB,
+      LDSP_LS_SH,
+      LDSP_LS_SW,
+      LDSP_LS_VST
+  };
+  logic [3:0] op = ops[$urandom_range(0, 9)];
+  int size = op_bytes(op);
+  logic [31:0] addr = 32'($urandom_range(lo, hi - 32));
+  op_t o;
+  addr = addr & ~32'(size == 32 ? 1 : size - 1);
+  o = make_op(op, addr, random_data());
+  case ($urandom_range(
+      0, 2
+  ))
+    0: begin
+      o.mode  = LDSP_LS_MODE_IDX;
+      o.index = 32'($signed($urandom_range(0, 2000)) - 1000);
+      o.base  = addr - o.index;
+      o.low   = {5'(o.low[12:8]), 8'd0};
+    end
+    1: begin
+      o.mode = LDSP_LS_MODE_PM;
+      o.base = addr;
+      o.low  = 13'($urandom);
+    end
+    default: ;
+  endcase
+  return o;
+endfunction
+
+task automatic test_random(input int count);
+  for (int i = 0; i < count; i++) begin
+    // Keep the queue short so the commit decisions see fresh state.
+    while (pending.size() > 8) @(posedge clk);
+    push(random_op(32'h0000, CORE_TOP));
+  end
+  drain_all();
+endtask
+
+// SQUASH OF UNCOMMITTED STORES
+task automatic test_squash();
+  trap_percent   = 15;
+  squash_percent = 10;
+  test_random(1500);
+  trap_percent   = 0;
+  squash_percent = 0;
+endtask
+
+// ADDRESS EXCEPTIONS
+task automatic test_exceptions();
+  op_t o;
+  o = make_op(LDSP_LS_LW, 32'h0001_0000, '0);
+  push(o);
+  o = make_op(LDSP_LS_SW, 32'hffff_fff0, random_data());
+  push(o);
+  o = make_op(LDSP_LS_VLD, 32'h0000_fff0, '0);
+  push(o);
+  o = make_op(LDSP_LS_VST, 32'h0000_ffe2, random_data());
+  push(o);
+  o = make_op(LDSP_LS_LH, 32'h0000_2001, '0);
+  push(o);
+  o = make_op(LDSP_LS_SW, 32'h0000_2002, random_data());
+  push(o);
+  o = make_op(LDSP_LS_VLD, 32'h0000_2001, '0);
+  push(o);
+  o = make_op(LDSP_LS_VST, 32'h0000_2003, random_data());
+  o.mode = LDSP_LS_MODE_PM;
+  o.base = 32'h0000_2003;
+  o.low = 13'h0040;
+  push(o);
+  o = make_op(LDSP_LS_VLD, 32'h0000_ffe0, '0);
+  push(o);
+  drain_all();
+endtask
+
+// CORRECTABLE AND UNCORRECTABLE WORDS
+task automatic test_errors();
+  op_t o;
+  int  word;
+
+  // correctable word read by a vector load and a scalar load
+  word = 32'h5004 >> 2;
+  inject_flip(word, 5);
+  push(make_op(LDSP_LS_VLD, 32'h5002, '0));
+  push(make_op(LDSP_LS_LW, 32'h5004, '0));
+  drain_all();
+
+  // a full-word store replaces it
+  push(make_op(LDSP_LS_SW, 32'h5004, random_data()));
+  push(make_op(LDSP_LS_LW, 32'h5004, '0));
+  drain_all();
+
+  // a poisoned word traps a load and a sub-word store, and the store writes nothing
+  word = 32'h5100 >> 2;
+  inject_poison(word);
+  push(make_op(LDSP_LS_LW, 32'h5100, '0));
+  push(make_op(LDSP_LS_SB, 32'h5101, random_data()));
+  push(make_op(LDSP_LS_VLD, 32'h50f0, '0));
+  drain_all();
+
+  // a partial write committed anyway rewrites the word as poison
+  o = make_op(LDSP_LS_SH, 32'h5102, random_data());
+  o.force_commit = 1;
+  push(o);
+  push(make_op(LDSP_LS_LHU, 32'h5102, '0));
+  drain_all();
+  if (expect_poison.size() != 0) fail("drain poison event missing");
+
+  // a double flip in a word the store only partly covers
+  word = 32'h5200 >> 2;
+  inject_flip(word, 3);
+  inject_flip(word, 17);
+  o = make_op(LDSP_LS_VST, 32'h51e2, random_data());
+  o.force_commit = 1;
+  push(o);
+  push(make_op(LDSP_LS_LW, 32'h5200, '0));
+  drain_all();
+  if (expect_poison.size() != 0) fail("drain poison event missing");
+
+  // a correctable word under a sub-word store is corrected by the merge
+  word = 32'h5300 >> 2;
+  inject_flip(word, 36);
+  o = make_op(LDSP_LS_SB, 32'h5302, random_data());
+  o.force_commit = 1;
+  push(o);
+  push(make_op(LDSP_LS_LW, 32'h5300, '0));
+  drain_all();
+endtask
+
+// DMA ON A POISONED WORD
+task automatic test_dma_poison();
+  int word = 32'h9010 >> 2;
+  inject_poison(word);
+  dma_directed.push_back('{1, 13'(32'h9010 >> 3), {$urandom, $urandom}, 8'h03});
+  dma_directed.push_back('{0, 13'(32'h9010 >> 3), 64'd0, 8'h00});
+  dma_directed.push_back('{1, 13'(32'h9010 >> 3), {$urandom, $urandom}, 8'hf0});
+  repeat (20) @(posedge clk);
+  if (word_state[word] != 2) fail("DMA partial write cleared a poisoned word");
+endtask
+
+// CIRCULAR AND BIT-REVERSED POST-MODIFY
+task automatic test_agu();
+  logic [31:0] expect_rev[16] = '{0, 32, 16, 48, 8, 40, 24, 56, 4, 36, 20, 52, 12, 44, 28, 60};
+  logic [31:0] p;
+  op_t o;
+
+  // circular buffer of 96 bytes at 0x4000, stepped by +20 and -12
+  drain_all();
+  cm_am0 = {30'd0, LDSP_AGU_CIRC};
+  cm_ab0 = 32'h4000;
+  cm_al0 = 32'd96;
+  p = 32'h4000;
+  for (int i = 0; i < 40; i++) begin
+    int step = i % 3 == 2 ? -12 : 20;
+    logic [31:0] next = p + 32'(step);
+    if (next >= 32'h4000 + 96) next -= 96;
+    else if (next < 32'h4000) next += 96;
+    o = make_op(i % 2 ? LDSP_LS_SW : LDSP_LS_LW, p, random_data());
+    o.mode = LDSP_LS_MODE_PM;
+    o.base = p;
+    o.low = {1'b0, 12'(step)};
+    o.check_ptr = 1;
+    o.expect_ptr = next;
+    push(o);
+    p = next;
+  end
+  drain_all();
+
+  // bit-reversed walk of sixteen words, six address bits
+  cm_am1 = {24'd0, 4'd6, 2'd0, LDSP_AGU_BITREV};
+  p = 32'h4400;
+  for (int i = 0; i < 15; i++) begin
+    o = make_op(LDSP_LS_LW, p, '0);
+    o.mode = LDSP_LS_MODE_PM;
+    o.base = p;
+    o.low = {1'b1, 12'd32};
+    o.check_ptr = 1;
+    o.expect_ptr = 32'h4400 + expect_rev[i+1];
+    push(o);
+    p = o.expect_ptr;
+  end
+  drain_all();
+
+  // reverse-carry walk with vector loads on the first generator
+  cm_am0 = {24'd0, 4'd9, 2'd0, LDSP_AGU_BITREV};
+  p = 32'h4800;
+  for (int i = 0; i < 16; i++) begin
+    o = make_op(i % 2 ? LDSP_LS_VST : LDSP_LS_VLD, p, random_data());
+    o.mode = LDSP_LS_MODE_PM;
+    o.base = p;
+    o.low = {1'b0, 12'd256};
+    push(o);
+    p = ref_ptr(p, o.low);
+  end
+  drain_all();
+  cm_am0 = 0;
+  cm_am1 = 0;
+endtask
+
+task automatic run_tests();
+  test_vector_offsets();
+  test_scalar_sizes();
+  test_overlap();
+  test_fill();
+  test_exceptions();
+  test_agu();
+  test_errors();
+  dma_enable = 1;
+  test_random(3000);
+  test_squash();
+  test_fill();
+  dma_enable = 0;
+  drain_all();
+  repeat (20) @(posedge clk);
+  test_dma_poison();
+endtask

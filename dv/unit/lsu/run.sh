@@ -1,0 +1,29 @@
+#!/bin/sh
+# Usage: dv/unit/lsu/run.sh BUILD_DIR   (prints PASS or FAIL)
+set -u
+build=${1:?build folder}
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../../.." && pwd)
+mkdir -p "$build"
+if ! verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+    -I"$root/rtl/include" -I"$root/dv/models" -I"$here" --top-module ldsp_lsu_tb \
+    -Mdir "$build/obj_lsu" \
+    "$root/rtl/common/ldsp_secded_enc.v" "$root/rtl/common/ldsp_secded_dec.v" \
+    "$root/rtl/common/ldsp_sram_1p.v" \
+    "$root/dv/models/RM_IHPSG13_1P_1024x32_c2_bm_bist.v" \
+    "$root/dv/models/RM_IHPSG13_1P_1024x8_c2_bm_bist.v" \
+    "$root"/rtl/mem/ldsp_*.v \
+    "$root/dv/bind/ldsp_lsu_sva.sv" "$root/dv/bind/ldsp_dtcm_sva.sv" \
+    "$here/ldsp_lsu_tb.sv" >"$build/lsu_build.log" 2>&1; then
+  tail -n 20 "$build/lsu_build.log"
+  echo FAIL
+  exit 1
+fi
+"$build/obj_lsu/Vldsp_lsu_tb" ${LSU_ARGS:-} +seed="${SEED:-1}" +sram_seed="${SEED:-1}" >"$build/lsu_sim.log" 2>&1
+status=$?
+tail -n 12 "$build/lsu_sim.log"
+if [ "$status" -eq 0 ] && grep -qx PASS "$build/lsu_sim.log"; then
+  exit 0
+fi
+echo FAIL
+exit 1

@@ -1,0 +1,192 @@
+// One data TCM bank with its read-modify-write pipeline.
+module ldsp_dbank (
+    input clk,
+    input rst_n,
+
+    // ACCESS, ONE PER CYCLE WHILE NOT HELD
+    input        op_read_i,
+    input        op_keep_i,
+    input        op_write_i,
+    input        op_rmw_i,
+    input        op_dma_i,
+    input [ 9:0] op_row_i,
+    input [38:0] op_code_i,
+    input [ 3:0] op_bmask_i,
+
+    // RESULTS
+    output [38:0] rdata_o,
+    output        hold_o,
+    output        done_v_o,
+    output        done_rmw_o,
+    output        done_dma_o,
+    output [ 9:0] done_row_o,
+    output [31:0] done_data_o,
+    output        done_ce_o,
+    output        done_ue_o,
+    output [ 6:0] done_syn_o
+);
+
+  `include "ldsp_params.vh"
+
+  localparam integer ROW_W = LDSP_DROW_W;
+  localparam integer WORD_W = LDSP_DWORD_W;
+  localparam integer CHK_W = LDSP_CHK32_W;
+  localparam integer CODE_W = LDSP_DCODE_W;
+  localparam integer CHK_MACRO_W = 8;
+
+  // READ STAGE
+  reg s1_v;
+  reg s1_rmw;
+  reg s1_dma;
+  reg [ROW_W-1:0] s1_row;
+  reg [CODE_W-1:0] s1_code;
+  reg [3:0] s1_bmask;
+
+  // CAPTURE STAGE
+  reg s2_v;
+  reg s2_rmw;
+  reg s2_dma;
+  reg [ROW_W-1:0] s2_row;
+  reg [CODE_W-1:0] s2_code;
+  reg [3:0] s2_bmask;
+  reg [CODE_W-1:0] s2_raw;
+
+  wire [CODE_W-1:0] sram_rdata;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_v   <= 1'b0;
+      s1_rmw <= 1'b0;
+      s2_v   <= 1'b0;
+      s2_rmw <= 1'b0;
+    end else begin
+      s1_v   <= op_keep_i || op_rmw_i;
+      s1_rmw <= op_rmw_i;
+      s2_v   <= s1_v;
+      s2_rmw <= s1_rmw;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (op_keep_i || op_rmw_i) begin
+      s1_dma   <= op_dma_i;
+      s1_row   <= op_row_i;
+      s1_code  <= op_code_i;
+      s1_bmask <= op_bmask_i;
+    end
+    if (s1_v) begin
+      s2_dma   <= s1_dma;
+      s2_row   <= s1_row;
+      s2_code  <= s1_code;
+      s2_bmask <= s1_bmask;
+      s2_raw   <= sram_rdata;
+    end
+  end
+
+  // CORRECT AND MERGE
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CHK_W-1:0] old_check;
+  wire [CHK_W-1:0] new_check;
+  wire new_ce;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [WORD_W-1:0] old_data;
+  wire [CHK_W-1:0] old_syn;
+  wire old_ce;
+  wire old_ue;
+  wire [WORD_W-1:0] new_data;
+  wire [CHK_W-1:0] new_syn;
+  wire new_ue;
+
+  ldsp_secded_dec #(
+      .K(WORD_W)
+  ) u_old_dec (
+      .data_i (s2_raw[WORD_W-1:0]),
+      .check_i(s2_raw[CODE_W-1:WORD_W]),
+      .syn_o  (old_syn),
+      .ce_o   (old_ce),
+      .ue_o   (old_ue),
+      .data_o (old_data),
+      .check_o(old_check)
+  );
+
+  // The buffered partial word is decoded too, so an upset while it waited is
+  // corrected or poisoned rather than written back with fresh check bits.
+  ldsp_secded_dec #(
+      .K(WORD_W)
+  ) u_new_dec (
+      .data_i (s2_code[WORD_W-1:0]),
+      .check_i(s2_code[CODE_W-1:WORD_W]),
+      .syn_o  (new_syn),
+      .ce_o   (new_ce),
+      .ue_o   (new_ue),
+      .data_o (new_data),
+      .check_o(new_check)
+  );
+
+  wire [WORD_W-1:0] byte_mask = {
+    {8{s2_bmask[3]}}, {8{s2_bmask[2]}}, {8{s2_bmask[1]}}, {8{s2_bmask[0]}}
+  };
+  wire [WORD_W-1:0] merged = (new_data & byte_mask) | (old_data & ~byte_mask);
+  wire poison = old_ue || (s2_rmw && new_ue);
+  wire [CHK_W-1:0] merged_check;
+
+  ldsp_secded_enc #(
+      .K(WORD_W)
+  ) u_merge_enc (
+      .data_i  (merged),
+      .poison_i(poison),
+      .check_o (merged_check)
+  );
+
+  // SRAM PORT
+  wire rmw_write = s2_v && s2_rmw;
+  wire sram_en = rmw_write || op_read_i || op_write_i || op_rmw_i;
+  wire sram_we = rmw_write || op_write_i;
+  wire [ROW_W-1:0] sram_row = rmw_write ? s2_row : op_row_i;
+  wire [CODE_W-1:0] sram_wdata = rmw_write ? {merged_check, merged} : op_code_i;
+  // Bit 7 of the check macro is written zero and never read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CHK_MACRO_W-1:0] check_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ldsp_sram_1p #(
+      .DEPTH(LDSP_DROWS),
+      .WIDTH(WORD_W)
+  ) u_data (
+      .clk    (clk),
+      .en_i   (sram_en),
+      .we_i   (sram_we),
+      .addr_i (sram_row),
+      .wdata_i(sram_wdata[WORD_W-1:0]),
+      .bmask_i({WORD_W{1'b1}}),
+      .rdata_o(sram_rdata[WORD_W-1:0])
+  );
+
+  ldsp_sram_1p #(
+      .DEPTH(LDSP_DROWS),
+      .WIDTH(CHK_MACRO_W)
+  ) u_check (
+      .clk    (clk),
+      .en_i   (sram_en),
+      .we_i   (sram_we),
+      .addr_i (sram_row),
+      .wdata_i({1'b0, sram_wdata[CODE_W-1:WORD_W]}),
+      .bmask_i({CHK_MACRO_W{1'b1}}),
+      .rdata_o(check_rdata)
+  );
+
+  assign sram_rdata[CODE_W-1:WORD_W] = check_rdata[CHK_W-1:0];
+
+  // OUTPUTS
+  assign rdata_o = sram_rdata;
+  assign hold_o = s1_rmw || s2_rmw;
+  assign done_v_o = s2_v;
+  assign done_rmw_o = s2_rmw;
+  assign done_dma_o = s2_dma;
+  assign done_row_o = s2_row;
+  assign done_data_o = old_data;
+  assign done_ce_o = old_ce;
+  assign done_ue_o = poison;
+  assign done_syn_o = poison && !old_ue ? new_syn : old_syn;
+
+endmodule

@@ -1,0 +1,261 @@
+// Store buffer of encoded words, committed in order and drained to the data TCM.
+module ldsp_stbuf (
+    input clk,
+    input rst_n,
+
+    // ALLOCATE IN E1
+    input          alloc_i,
+    input  [ 13:0] alloc_word_i,
+    input  [  3:0] alloc_count_i,
+    input  [  3:0] alloc_first_i,
+    input  [  3:0] alloc_last_i,
+    input  [350:0] alloc_code_i,
+    output         full_o,
+
+    // OVERLAP CHECK IN E1
+    input  [13:0] check_word_i,
+    input  [ 3:0] check_count_i,
+    output        overlap_o,
+
+    // COMMIT AND SQUASH
+    input commit_i,
+    input squash_i,
+
+    // DRAIN
+    output         ls_drn_req,
+    output         ls_drn_urgent,
+    output [ 15:0] ls_drn_bank,
+    output [159:0] ls_drn_row,
+    output [623:0] ls_drn_code,
+    output [ 15:0] ls_drn_part,
+    output [ 63:0] ls_drn_bmask,
+    input          dt_drn_gnt,
+
+    // ENTRY ADDRESS ERROR
+    output       err_ev_o,
+    output       err_ue_o,
+    output [6:0] err_syn_o
+);
+
+  `include "ldsp_params.vh"
+
+  localparam integer ENTRIES = LDSP_SB_ENTRIES;
+  localparam integer INDEX_W = $clog2(ENTRIES);
+  localparam integer PTR_W = INDEX_W + 1;
+  localparam integer SLOTS = LDSP_VWORDS;
+  localparam integer CODE_W = LDSP_DCODE_W;
+  localparam integer WORD_ADDR_W = LDSP_DADDR_W - 2;
+  localparam integer META_W = LDSP_DWORD_W;
+  localparam integer META_CODE_W = META_W + LDSP_CHK32_W;
+  localparam [3:0] WAIT_LIMIT = 4'd8;  // committed head waits this long before urgent
+
+  // META FIELDS
+  localparam integer M_WORD_LO = 0;
+  localparam integer M_COUNT_LO = WORD_ADDR_W;
+  localparam integer M_FIRST_LO = M_COUNT_LO + 4;
+  localparam integer M_LAST_LO = M_FIRST_LO + 4;
+  localparam integer M_USED = M_LAST_LO + 4;
+
+  integer i;
+  genvar g;
+
+  // CONTROL STATE, TRIPLICATED
+  wire [  PTR_W-1:0] tail_ptr;
+  wire [  PTR_W-1:0] commit_ptr;
+  wire [  PTR_W-1:0] head_ptr;
+  wire [ENTRIES-1:0] valid;
+  wire [ENTRIES-1:0] committed;
+  reg  [  PTR_W-1:0] tail_next;
+  reg  [  PTR_W-1:0] commit_next;
+  reg  [  PTR_W-1:0] head_next;
+  reg  [ENTRIES-1:0] valid_next;
+  reg  [ENTRIES-1:0] committed_next;
+
+  ldsp_tmr_reg #(
+      .WIDTH(3 * PTR_W)
+  ) u_tmr_ptr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  ({tail_next, commit_next, head_next}),
+      .q_o  ({tail_ptr, commit_ptr, head_ptr})
+  );
+
+  ldsp_tmr_reg #(
+      .WIDTH(ENTRIES)
+  ) u_tmr_valid (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (valid_next),
+      .q_o  (valid)
+  );
+
+  ldsp_tmr_reg #(
+      .WIDTH(ENTRIES)
+  ) u_tmr_committed (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (committed_next),
+      .q_o  (committed)
+  );
+
+  wire [INDEX_W-1:0] tail_index = tail_ptr[INDEX_W-1:0];
+  wire [INDEX_W-1:0] commit_index = commit_ptr[INDEX_W-1:0];
+  wire [INDEX_W-1:0] head_index = head_ptr[INDEX_W-1:0];
+
+  assign full_o = (tail_index == head_index) && (tail_ptr[INDEX_W] != head_ptr[INDEX_W]);
+
+  // ENTRY STORAGE
+  reg [META_CODE_W-1:0] meta_q[0:ENTRIES-1];
+  reg [SLOTS*CODE_W-1:0] code_q[0:ENTRIES-1];
+  wire alloc = alloc_i && !squash_i && !full_o;
+  wire [META_W-1:0] alloc_meta = {
+    {(META_W - M_USED) {1'b0}}, alloc_last_i, alloc_first_i, alloc_count_i, alloc_word_i
+  };
+  wire [LDSP_CHK32_W-1:0] alloc_check;
+
+  ldsp_secded_enc #(
+      .K(META_W)
+  ) u_meta_enc (
+      .data_i  (alloc_meta),
+      .poison_i(1'b0),
+      .check_o (alloc_check)
+  );
+
+  always @(posedge clk) begin
+    if (alloc) begin
+      meta_q[tail_index] <= {alloc_check, alloc_meta};
+      code_q[tail_index] <= alloc_code_i;
+    end
+  end
+
+  // OVERLAP CHECK
+  // An entry whose address code is damaged blocks every access until it drains,
+  // because its word range cannot be trusted.
+  wire [WORD_ADDR_W-1:0] check_end = check_word_i + {{(WORD_ADDR_W - 4) {1'b0}}, check_count_i} - 1'b1;
+  wire [ENTRIES-1:0] entry_hit;
+
+  generate
+    for (g = 0; g < ENTRIES; g = g + 1) begin : g_entry
+      wire [META_W-1:0] meta = meta_q[g][META_W-1:0];
+      wire [LDSP_CHK32_W-1:0] check;
+      wire [WORD_ADDR_W-1:0] start = meta[M_WORD_LO+:WORD_ADDR_W];
+      wire [WORD_ADDR_W-1:0] last = start + {{(WORD_ADDR_W - 4) {1'b0}}, meta[M_COUNT_LO+:4]} - 1'b1;
+      wire damaged = check != meta_q[g][META_CODE_W-1:META_W];
+
+      ldsp_secded_enc #(
+          .K(META_W)
+      ) u_check_enc (
+          .data_i  (meta),
+          .poison_i(1'b0),
+          .check_o (check)
+      );
+
+      assign entry_hit[g] = valid[g] && (damaged || (check_word_i <= last && start <= check_end));
+    end
+  endgenerate
+
+  assign overlap_o = |entry_hit;
+
+  // HEAD ENTRY
+  wire [META_CODE_W-1:0] head_meta_code = meta_q[head_index];
+  wire [SLOTS*CODE_W-1:0] head_code = code_q[head_index];
+  // The spare meta bits are always zero.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [META_W-1:0] head_meta;
+  wire [LDSP_CHK32_W-1:0] head_check;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [LDSP_CHK32_W-1:0] head_syn;
+  wire head_ce;
+  wire head_ue;
+
+  ldsp_secded_dec #(
+      .K(META_W)
+  ) u_meta_dec (
+      .data_i (head_meta_code[META_W-1:0]),
+      .check_i(head_meta_code[META_CODE_W-1:META_W]),
+      .syn_o  (head_syn),
+      .ce_o   (head_ce),
+      .ue_o   (head_ue),
+      .data_o (head_meta),
+      .check_o(head_check)
+  );
+
+  wire [WORD_ADDR_W-1:0] head_word = head_meta[M_WORD_LO+:WORD_ADDR_W];
+  wire [3:0] head_count = head_meta[M_COUNT_LO+:4];
+  wire [3:0] head_first = head_meta[M_FIRST_LO+:4];
+  wire [3:0] head_last = head_meta[M_LAST_LO+:4];
+  wire [LDSP_DBANK_IDX_W-1:0] head_bank = head_word[LDSP_DBANK_IDX_W-1:0];
+  wire [LDSP_DROW_W-1:0] head_row = head_word[WORD_ADDR_W-1:LDSP_DBANK_IDX_W];
+  wire head_ready = valid[head_index] && committed[head_index];
+
+  // An entry whose address cannot be corrected is dropped without a write.
+  wire drop = head_ready && head_ue;
+  wire drained = drop || (ls_drn_req && dt_drn_gnt);
+
+  assign ls_drn_req = head_ready && !head_ue;
+  assign err_ev_o   = head_ready && (head_ce || head_ue) && (drop || dt_drn_gnt);
+  assign err_ue_o   = head_ue;
+  assign err_syn_o  = head_syn;
+
+  // BANK MAPPING
+  generate
+    for (g = 0; g < LDSP_DBANKS; g = g + 1) begin : g_bank
+      wire [LDSP_DBANK_IDX_W-1:0] slot = g[LDSP_DBANK_IDX_W-1:0] - head_bank;
+      wire in_span = slot < head_count;
+      wire is_first = slot == 4'd0;
+      wire is_last = slot == head_count - 4'd1;
+      wire [3:0] bmask = is_first ? head_first : is_last ? head_last : 4'hf;
+      reg [CODE_W-1:0] code;
+
+      always @* begin
+        code = {CODE_W{1'b0}};
+        for (i = 0; i < SLOTS; i = i + 1) begin
+          if (slot == i[LDSP_DBANK_IDX_W-1:0]) code = head_code[i*CODE_W+:CODE_W];
+        end
+      end
+
+      assign ls_drn_bank[g] = in_span;
+      assign ls_drn_row[g*LDSP_DROW_W+:LDSP_DROW_W] = g < head_bank ? head_row + 1'b1 : head_row;
+      assign ls_drn_code[g*CODE_W+:CODE_W] = code;
+      assign ls_drn_part[g] = in_span && bmask != 4'hf;
+      assign ls_drn_bmask[g*4+:4] = bmask;
+    end
+  endgenerate
+
+  // URGENCY
+  reg [3:0] wait_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q <= 4'd0;
+    end else if (!head_ready || drained) begin
+      wait_q <= 4'd0;
+    end else if (wait_q != WAIT_LIMIT) begin
+      wait_q <= wait_q + 4'd1;
+    end
+  end
+
+  assign ls_drn_urgent = full_o || wait_q == WAIT_LIMIT;
+
+  // NEXT STATE
+  always @* begin
+    tail_next = tail_ptr + {{INDEX_W{1'b0}}, alloc};
+    commit_next = commit_ptr + {{INDEX_W{1'b0}}, commit_i};
+    head_next = head_ptr + {{INDEX_W{1'b0}}, drained};
+    valid_next = valid;
+    committed_next = committed;
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      if (alloc && tail_index == i[INDEX_W-1:0]) valid_next[i] = 1'b1;
+      if (commit_i && commit_index == i[INDEX_W-1:0]) committed_next[i] = 1'b1;
+      if (drained && head_index == i[INDEX_W-1:0]) begin
+        valid_next[i] = 1'b0;
+        committed_next[i] = 1'b0;
+      end
+    end
+    if (squash_i) begin
+      valid_next = valid_next & committed_next;
+      tail_next  = commit_next;
+    end
+  end
+
+endmodule
