@@ -1,0 +1,216 @@
+// AXI4 write channel: burst issue to the TCM ports and one write response per burst.
+module ldsp_axi_wr #(
+    parameter integer ID_W = 4
+) (
+    input                 clk,
+    input                 rst_n,
+    input                 live_i,
+    // WRITE ADDRESS, DATA AND RESPONSE
+    input      [ID_W-1:0] s_axi_awid,
+    input      [    31:0] s_axi_awaddr,
+    input      [     7:0] s_axi_awlen,
+    input      [     2:0] s_axi_awsize,
+    input      [     1:0] s_axi_awburst,
+    input                 s_axi_awvalid,
+    output                s_axi_awready,
+    input      [    63:0] s_axi_wdata,
+    input      [     7:0] s_axi_wstrb,
+    input                 s_axi_wlast,
+    input                 s_axi_wvalid,
+    output                s_axi_wready,
+    output     [ID_W-1:0] s_axi_bid,
+    output     [     1:0] s_axi_bresp,
+    output                s_axi_bvalid,
+    input                 s_axi_bready,
+    // PORT REQUEST
+    input                 wr_room,        // error log can take one more write event
+    output                wr_req_dt,
+    output                wr_req_pt,
+    output     [    15:3] wr_word,
+    output     [    63:0] wr_wdata,
+    output     [     7:0] wr_wstrb,
+    input                 wr_gnt,
+    // PORT RESPONSE
+    input                 dt_dma_ue,
+    input                 pt_dma_ue,
+    output reg            wr_dt_q1,
+    output reg            wr_pt_q1,
+    output reg            wr_dt_q2,       // response now on the DTCM port is ours
+    output reg            wr_pt_q2,
+    output reg [    17:3] wr_word_q2
+);
+
+  `include "ldsp_params.vh"
+
+  localparam integer WFIFO_DEPTH = 2;
+  localparam integer BFIFO_DEPTH = 4;
+
+  // BEAT GENERATOR
+  wire            beat_valid;
+  wire [    31:0] beat_addr;
+  wire [     1:0] beat_size;
+  wire            beat_last;
+  wire [ID_W-1:0] beat_id;
+  wire            beat_take;
+
+  ldsp_axi_burst #(
+      .ID_W(ID_W)
+  ) u_burst (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .live_i      (live_i),
+      .a_id_i      (s_axi_awid),
+      .a_addr_i    (s_axi_awaddr),
+      .a_len_i     (s_axi_awlen),
+      .a_size_i    (s_axi_awsize),
+      .a_burst_i   (s_axi_awburst),
+      .a_valid_i   (s_axi_awvalid),
+      .a_ready_o   (s_axi_awready),
+      .beat_valid_o(beat_valid),
+      .beat_addr_o (beat_addr),
+      .beat_size_o (beat_size),
+      .beat_last_o (beat_last),
+      .beat_id_o   (beat_id),
+      .beat_take_i (beat_take)
+  );
+
+  // WRITE DATA FIFO
+  wire        wfifo_empty;
+  wire        wfifo_full;
+  wire [ 1:0] wfifo_count;
+  wire [63:0] data_head;
+  wire [ 7:0] strb_head;
+
+  assign s_axi_wready = live_i & ~wfifo_full;
+
+  ldsp_fifo #(
+      .WIDTH(72),
+      .DEPTH(WFIFO_DEPTH)
+  ) u_wfifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .push_i (s_axi_wvalid & s_axi_wready),
+      .data_i ({s_axi_wstrb, s_axi_wdata}),
+      .pop_i  (beat_take),
+      .data_o ({strb_head, data_head}),
+      .empty_o(wfifo_empty),
+      .full_o (wfifo_full),
+      .count_o(wfifo_count)
+  );
+
+  // BYTE LANES OF THE BEAT
+  wire [3:0] beat_bytes = 4'd1 << beat_size;
+  wire [3:0] lane_low = {1'b0, beat_addr[2:0]};
+  wire [3:0] lane_end = {1'b0, beat_addr[2:0] & ~(beat_bytes[2:0] - 3'd1)} + beat_bytes;
+  reg  [7:0] lane_mask;
+  integer    lane;
+
+  always @(*) begin
+    for (lane = 0; lane < 8; lane = lane + 1) begin
+      lane_mask[lane] = (lane[3:0] >= lane_low) && (lane[3:0] < lane_end);
+    end
+  end
+
+  // ADDRESS DECODE
+  wire hit_dt = (beat_addr[31:16] == LDSP_AXI_DTCM_BASE[31:16]);
+  wire hit_pt = (beat_addr[31:15] == LDSP_AXI_PTCM_BASE[31:15]);
+  wire hit_none = ~hit_dt & ~hit_pt;
+
+  // ISSUE
+  // The last beat of a burst issues only when the response FIFO has room for its
+  // response and for every other last beat in flight.
+  reg valid_q1;
+  reg valid_q2;
+  reg last_q1;
+  reg last_q2;
+  wire bfifo_empty;
+  wire bfifo_full;
+  wire [2:0] bfifo_count;
+  wire [3:0] b_occupancy = {1'b0, bfifo_count} + {3'd0, valid_q1 & last_q1}
+                         + {3'd0, valid_q2 & last_q2};
+  wire b_room = ~beat_last | (b_occupancy < BFIFO_DEPTH[3:0]);
+  wire issue_ok = beat_valid & ~wfifo_empty & b_room;
+
+  assign wr_req_dt = issue_ok & hit_dt & wr_room;
+  assign wr_req_pt = issue_ok & hit_pt & wr_room;
+  assign wr_word   = beat_addr[15:3];
+  assign wr_wdata  = data_head;
+  assign wr_wstrb  = strb_head & lane_mask;
+  assign beat_take = issue_ok & (hit_none | wr_gnt);
+
+  // RESPONSE PIPELINE
+  reg [ID_W-1:0] id_q1;
+  reg [ID_W-1:0] id_q2;
+  reg [    17:3] word_q1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q1 <= 1'b0;
+      valid_q2 <= 1'b0;
+      wr_dt_q1 <= 1'b0;
+      wr_pt_q1 <= 1'b0;
+      wr_dt_q2 <= 1'b0;
+      wr_pt_q2 <= 1'b0;
+      last_q1  <= 1'b0;
+      last_q2  <= 1'b0;
+    end else begin
+      valid_q1 <= beat_take;
+      valid_q2 <= valid_q1;
+      wr_dt_q1 <= beat_take & hit_dt;
+      wr_pt_q1 <= beat_take & hit_pt;
+      wr_dt_q2 <= wr_dt_q1;
+      wr_pt_q2 <= wr_pt_q1;
+      last_q1  <= beat_take & beat_last;
+      last_q2  <= last_q1;
+    end
+  end
+
+  always @(posedge clk) begin
+    id_q1      <= beat_id;
+    id_q2      <= id_q1;
+    word_q1    <= beat_addr[17:3];
+    wr_word_q2 <= word_q1;
+  end
+
+  // BURST RESPONSE
+  // The codes are ordered OKAY < SLVERR < DECERR, so the worst beat is the largest.
+  reg  [1:0] beat_resp;
+  reg  [1:0] burst_resp_q;
+  wire [1:0] worst_resp = (beat_resp > burst_resp_q) ? beat_resp : burst_resp_q;
+
+  always @(*) begin
+    if (wr_dt_q2) beat_resp = dt_dma_ue ? LDSP_RESP_SLVERR : LDSP_RESP_OKAY;
+    else if (wr_pt_q2) beat_resp = pt_dma_ue ? LDSP_RESP_SLVERR : LDSP_RESP_OKAY;
+    else beat_resp = LDSP_RESP_DECERR;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_resp_q <= LDSP_RESP_OKAY;
+    end else if (valid_q2) begin
+      burst_resp_q <= last_q2 ? LDSP_RESP_OKAY : worst_resp;
+    end
+  end
+
+  ldsp_fifo #(
+      .WIDTH(ID_W + 2),
+      .DEPTH(BFIFO_DEPTH)
+  ) u_bfifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .push_i (valid_q2 & last_q2),
+      .data_i ({id_q2, worst_resp}),
+      .pop_i  (s_axi_bready & s_axi_bvalid),
+      .data_o ({s_axi_bid, s_axi_bresp}),
+      .empty_o(bfifo_empty),
+      .full_o (bfifo_full),
+      .count_o(bfifo_count)
+  );
+
+  assign s_axi_bvalid = ~bfifo_empty;
+
+  // verilator lint_off UNUSEDSIGNAL
+  wire unused_wr = &{1'b0, s_axi_wlast, bfifo_full, wfifo_count};
+  // verilator lint_on UNUSEDSIGNAL
+
+endmodule
