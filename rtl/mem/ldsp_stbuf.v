@@ -206,11 +206,12 @@ module ldsp_stbuf (
       wire is_last = slot == head_count - 4'd1;
       wire [3:0] bmask = is_first ? head_first : is_last ? head_last : 4'hf;
       reg [CODE_W-1:0] code;
+      integer k;
 
       always @* begin
         code = {CODE_W{1'b0}};
-        for (i = 0; i < SLOTS; i = i + 1) begin
-          if (slot == i[LDSP_DBANK_IDX_W-1:0]) code = head_code[i*CODE_W+:CODE_W];
+        for (k = 0; k < SLOTS; k = k + 1) begin
+          if (slot == k[LDSP_DBANK_IDX_W-1:0]) code = head_code[k*CODE_W+:CODE_W];
         end
       end
 

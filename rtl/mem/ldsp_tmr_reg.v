@@ -9,21 +9,29 @@ module ldsp_tmr_reg #(
     output [WIDTH-1:0] q_o
 );
 
-  // Synthesis must not merge the copies, or one upset defeats the vote.
+  // Synthesis must not merge the copies, or one upset defeats the vote. Yosys
+  // honours keep on the processes, not on the registers alone.
   (* keep *)reg [WIDTH-1:0] copy0_q;
   (* keep *)reg [WIDTH-1:0] copy1_q;
   (* keep *)reg [WIDTH-1:0] copy2_q;
 
+  // COPIES
+  (* keep *)
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      copy0_q <= {WIDTH{1'b0}};
-      copy1_q <= {WIDTH{1'b0}};
-      copy2_q <= {WIDTH{1'b0}};
-    end else begin
-      copy0_q <= d_i;
-      copy1_q <= d_i;
-      copy2_q <= d_i;
-    end
+    if (!rst_n) copy0_q <= {WIDTH{1'b0}};
+    else copy0_q <= d_i;
+  end
+
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) copy1_q <= {WIDTH{1'b0}};
+    else copy1_q <= d_i;
+  end
+
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) copy2_q <= {WIDTH{1'b0}};
+    else copy2_q <= d_i;
   end
 
   // MAJORITY VOTE

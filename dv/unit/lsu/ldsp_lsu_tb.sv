@@ -857,6 +857,8 @@ module ldsp_lsu_tb;
 
   // POISON EVENTS
   int poison_events = 0;
+  int sb_events = 0;
+  int sb_events_expected = 0;
 
   always @(posedge clk) begin
     if (rst_n && dt_poison_ev) begin
@@ -869,7 +871,35 @@ module ldsp_lsu_tb;
           fail($sformatf("poison at %h, expected %h", dt_poison_addr, a));
       end
     end
-    if (rst_n && ls_sb_err_ev) fail("store buffer address error without an upset");
+    if (rst_n && ls_sb_err_ev) begin
+      sb_events++;
+      if (ls_sb_err_ue) fail("uncorrectable store buffer address");
+      if (sb_events > sb_events_expected) fail("store buffer address error without an upset");
+    end
+  end
+
+  // CONTROL UPSETS
+  // One copy of a voted register is flipped now and then. The vote must hide it.
+  bit upset_enable = 0;
+  int upsets = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && upset_enable && $urandom_range(0, 99) < 5) begin
+      int pick;
+      pick = $urandom_range(0, 8);
+      upsets++;
+      case (pick)
+        0: u_lsu.u_stbuf.u_tmr_valid.copy0_q[$urandom_range(0, 7)] ^= 1'b1;
+        1: u_lsu.u_stbuf.u_tmr_valid.copy1_q[$urandom_range(0, 7)] ^= 1'b1;
+        2: u_lsu.u_stbuf.u_tmr_valid.copy2_q[$urandom_range(0, 7)] ^= 1'b1;
+        3: u_lsu.u_stbuf.u_tmr_committed.copy0_q[$urandom_range(0, 7)] ^= 1'b1;
+        4: u_lsu.u_stbuf.u_tmr_committed.copy1_q[$urandom_range(0, 7)] ^= 1'b1;
+        5: u_lsu.u_stbuf.u_tmr_committed.copy2_q[$urandom_range(0, 7)] ^= 1'b1;
+        6: u_lsu.u_stbuf.u_tmr_ptr.copy0_q[$urandom_range(0, 11)] ^= 1'b1;
+        7: u_lsu.u_stbuf.u_tmr_ptr.copy1_q[$urandom_range(0, 11)] ^= 1'b1;
+        default: u_lsu.u_stbuf.u_tmr_ptr.copy2_q[$urandom_range(0, 11)] ^= 1'b1;
+      endcase
+    end
   end
 
   // SEQUENCES
@@ -896,6 +926,10 @@ module ldsp_lsu_tb;
     $display("ops committed %0d trapped %0d loads %0d hold cycles %0d", committed_count,
              trapped_count, load_count, hold_cycles);
     $display("DMA beats %0d, longest wait %0d cycles", dma_beats, dma_max_wait);
+    $display("control upsets %0d, store buffer address errors %0d", upsets, sb_events);
+    if (sb_events != sb_events_expected)
+      fail($sformatf("%0d store buffer address errors, expected %0d", sb_events, sb_events_expected
+           ));
     if (errors == 0) $display("PASS");
     else $display("FAIL (%0d errors)", errors);
     $finish;

@@ -281,6 +281,23 @@ task automatic test_agu();
   cm_am1 = 0;
 endtask
 
+// FLIPPED ADDRESS BIT IN A WAITING ENTRY
+task automatic test_entry_upset();
+  int index;
+  bubble_percent = 0;
+  for (int i = 0; i < 6; i++) push(make_op(LDSP_LS_VST, 32'h6002 + 32'(i) * 64, random_data()));
+  push(make_op(LDSP_LS_LW, 32'h7000, '0));
+  while (u_lsu.u_stbuf.valid == 0) @(posedge clk);
+  @(negedge clk);
+  index = (u_lsu.u_stbuf.tail_ptr - 1) & 7;
+  u_lsu.u_stbuf.meta_q[index][6] ^= 1'b1;
+  sb_events_expected++;
+  #1;
+  if (!u_lsu.sb_overlap) fail("damaged entry does not overlap every access");
+  drain_all();
+  bubble_percent = 20;
+endtask
+
 task automatic run_tests();
   test_vector_offsets();
   test_scalar_sizes();
@@ -289,8 +306,11 @@ task automatic run_tests();
   test_exceptions();
   test_agu();
   test_errors();
-  dma_enable = 1;
+  test_entry_upset();
+  dma_enable   = 1;
+  upset_enable = 1;
   test_random(3000);
+  upset_enable = 0;
   test_squash();
   test_fill();
   dma_enable = 0;
