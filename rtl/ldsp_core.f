@@ -1,5 +1,9 @@
 +incdir+rtl/include
+rtl/common/ldsp_fifo.v
+rtl/common/ldsp_secded_dec.v
 rtl/common/ldsp_secded_enc.v
+rtl/common/ldsp_sram_1p.v
+rtl/common/ldsp_sync.v
 rtl/front/ldsp_align.v
 rtl/front/ldsp_fetch.v
 rtl/front/ldsp_fetch_buf.v
@@ -30,4 +34,11 @@ rtl/mem/ldsp_stbuf.v
 rtl/mem/ldsp_tmr_reg.v
 rtl/ctrl/ldsp_commit.v
 rtl/ctrl/ldsp_ctrl_regs.v
+rtl/ctrl/ldsp_errctl.v
+rtl/ctrl/ldsp_errctl_count.v
+rtl/bus/ldsp_apb.v
+rtl/bus/ldsp_axi.v
+rtl/bus/ldsp_axi_burst.v
+rtl/bus/ldsp_axi_rd.v
+rtl/bus/ldsp_axi_wr.v
 rtl/top/ldsp_core.v

@@ -118,7 +118,6 @@ module ldsp_issue (
     // BUNDLE IN C
     output [14:0] iss_pc_c,
     output [ 2:0] iss_len_c,
-    output [14:0] iss_next_pc_c,
     output        iss_illegal_c,
     output        iss_ecc_ce_c,
     output        iss_ecc_ue_c,
@@ -559,14 +558,13 @@ module ldsp_issue (
   );
 
   // CONTROL PIPE
-  localparam integer CTL_W = 3 + 15 + 3 + 15 + 1 + 1 + 1 + 8 + 12 + 2 + 1 + 1 + 5 + 7 + 2 + 1 + 1 +
+  localparam integer CTL_W = 3 + 15 + 3 + 1 + 1 + 1 + 8 + 12 + 2 + 1 + 1 + 5 + 7 + 2 + 1 + 1 +
       4 + 3 + 7 + 2;
 
   wire [CTL_W-1:0] ctl_r = {
     iss_tag_r,
     dec_pc_r,
     dec_len_r,
-    dec_next_pc_r,
     dec_illegal_r,
     dec_ecc_ce_r,
     dec_ecc_ue_r,
@@ -659,7 +657,6 @@ module ldsp_issue (
     tag_c,
     iss_pc_c,
     iss_len_c,
-    iss_next_pc_c,
     iss_illegal_c,
     iss_ecc_ce_c,
     iss_ecc_ue_c,

@@ -128,20 +128,22 @@ module ldsp_core #(
   // ISSUE
   wire          iss_stall_r;
   wire          iss_issue_r;
-  wire          iss_v_e1;
-  wire          iss_v_e2;
   wire          iss_v_e3;
   wire          iss_v_c;
-  wire [   2:0] iss_tag_e1;
-  wire [   2:0] iss_tag_e2;
   wire [   2:0] iss_tag_e3;
   wire [   2:0] iss_tag_c;
+  // Only the E3 and C tags have users outside issue.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire          iss_v_e1;
+  wire          iss_v_e2;
+  wire [   2:0] iss_tag_e1;
+  wire [   2:0] iss_tag_e2;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [ 191:0] iss_sop_r;
   wire [ 191:0] iss_sop_e1;
   wire [1279:0] iss_vop_e1;
   wire [  14:0] iss_pc_c;
   wire [   2:0] iss_len_c;
-  wire [  14:0] iss_next_pc_c;
   wire          iss_illegal_c;
   wire          iss_ecc_ce_c;
   wire          iss_ecc_ue_c;
@@ -202,7 +204,6 @@ module ldsp_core #(
   wire          sc_res_we_c;
   wire [   4:0] sc_res_idx_c;
   wire [  31:0] sc_res_data_c;
-  wire          sc_ctrl_c;
   wire          sc_mtc_c;
   wire          sc_mfc_c;
   wire [   4:0] sc_mtc_idx_c;
@@ -218,6 +219,10 @@ module ldsp_core #(
   wire          sc_taken_c;
   wire [  14:0] sc_target_c;
   wire          sc_par_err_c;
+  // Commit decodes the control flags one by one.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire          sc_ctrl_c;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // VECTOR SLOTS
   wire          vm_vrd_we_c;
@@ -286,9 +291,12 @@ module ldsp_core #(
   wire [  15:0] ls_drn_part;
   wire [  63:0] ls_drn_bmask;
   wire          dt_drn_gnt;
+  // The error log has no input for store-buffer upsets.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire          ls_sb_err_ev;
   wire          ls_sb_err_ue;
   wire [   6:0] ls_sb_err_syn;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire          dt_poison_ev;
   wire [  15:0] dt_poison_addr;
   wire [   6:0] dt_poison_syn;
@@ -350,22 +358,33 @@ module ldsp_core #(
   wire          cm_ev_trap;
   wire          cm_rev_valid;
   wire          cm_rev_ue;
-  wire [  31:0] cm_rev_addr;
   wire [   7:0] cm_rev_syn;
-  wire [  14:0] cm_rev_pc;
   wire          cm_fatal_ev;
 
   // ERROR CONTROL AND APB
+  wire          axi_err_valid;
+  wire          axi_err_ue;
+  wire [   3:0] axi_err_array;
+  wire [  31:0] axi_err_addr;
+  wire [   7:0] axi_err_syn;
   wire          apb_run_req;
   wire          apb_halt_req;
   wire [  14:0] apb_boot;
+  wire [   2:0] apb_elog_clr;
+  wire [  15:0] apb_cnt_clr;
   wire [  31:0] ec_elog_info;
   wire [  31:0] ec_elog_addr;
   wire [  31:0] ec_elog_pc;
   wire [  31:0] ec_trec_info;
   wire [  31:0] ec_trec_addr;
   wire [  31:0] ec_trec_pc;
+  wire [ 319:0] ec_errcnt;
   wire [  31:0] ec_cycles;
+  wire [  31:0] ec_bundles;
+  wire [  31:0] ec_macbusy;
+  wire [  31:0] ec_stalls;
+  wire [  31:0] ec_replays;
+  wire          ec_err_irq;
 
   // COMMIT TRACE
   // The trace is only read by the bound checker.
@@ -645,7 +664,6 @@ module ldsp_core #(
       .iss_vop_e1     (iss_vop_e1),
       .iss_pc_c       (iss_pc_c),
       .iss_len_c      (iss_len_c),
-      .iss_next_pc_c  (iss_next_pc_c),
       .iss_illegal_c  (iss_illegal_c),
       .iss_ecc_ce_c   (iss_ecc_ce_c),
       .iss_ecc_ue_c   (iss_ecc_ue_c),
@@ -1065,9 +1083,7 @@ module ldsp_core #(
       .cm_ev_trap     (cm_ev_trap),
       .cm_rev_valid   (cm_rev_valid),
       .cm_rev_ue      (cm_rev_ue),
-      .cm_rev_addr    (cm_rev_addr),
       .cm_rev_syn     (cm_rev_syn),
-      .cm_rev_pc      (cm_rev_pc),
       .cm_fatal_ev    (cm_fatal_ev),
       .cm_trc_v       (cm_trc_v),
       .cm_trc_commit  (cm_trc_commit),
@@ -1092,6 +1108,160 @@ module ldsp_core #(
       .cm_trc_st_be   (cm_trc_st_be),
       .cm_trc_halt    (cm_trc_halt),
       .cm_trc_fatal   (cm_trc_fatal)
+  );
+
+  // ERROR LOG AND COUNTERS
+  ldsp_errctl u_errctl (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cm_ev_valid   (cm_ev_valid),
+      .cm_ev_ue      (cm_ev_ue),
+      .cm_ev_array   (cm_ev_array),
+      .cm_ev_source  (cm_ev_source),
+      .cm_ev_slot    (cm_ev_slot),
+      .cm_ev_addr    (cm_ev_addr),
+      .cm_ev_syn     (cm_ev_syn),
+      .cm_ev_pc      (cm_ev_pc),
+      .cm_ev_trap    (cm_ev_trap),
+      .cm_rev_valid  (cm_rev_valid),
+      .cm_rev_ue     (cm_rev_ue),
+      .cm_rev_syn    (cm_rev_syn),
+      .cm_fatal_ev   (cm_fatal_ev),
+      .axi_err_valid (axi_err_valid),
+      .axi_err_ue    (axi_err_ue),
+      .axi_err_array (axi_err_array),
+      .axi_err_addr  (axi_err_addr),
+      .axi_err_syn   (axi_err_syn),
+      .dt_poison_ev  (dt_poison_ev),
+      .dt_poison_addr(dt_poison_addr),
+      .dt_poison_syn (dt_poison_syn),
+      .pt_poison_ev  (pt_poison_ev),
+      .pt_poison_addr(pt_poison_addr),
+      .pt_poison_syn (pt_poison_syn),
+      .cm_halted     (cm_halted),
+      .cm_commit_c   (cm_commit_c),
+      .vm_busy_e1    (vm_busy_e1),
+      .iss_stall_r   (iss_stall_r),
+      .ls_hold_e1    (ls_hold_e1),
+      .apb_elog_clr  (apb_elog_clr),
+      .apb_cnt_clr   (apb_cnt_clr),
+      .ec_elog_info  (ec_elog_info),
+      .ec_elog_addr  (ec_elog_addr),
+      .ec_elog_pc    (ec_elog_pc),
+      .ec_trec_info  (ec_trec_info),
+      .ec_trec_addr  (ec_trec_addr),
+      .ec_trec_pc    (ec_trec_pc),
+      .ec_errcnt     (ec_errcnt),
+      .ec_cycles     (ec_cycles),
+      .ec_bundles    (ec_bundles),
+      .ec_macbusy    (ec_macbusy),
+      .ec_stalls     (ec_stalls),
+      .ec_replays    (ec_replays),
+      .ec_err_irq    (ec_err_irq)
+  );
+
+  assign err_irq_o = ec_err_irq;
+  assign halted_o  = cm_halted;
+  assign fatal_o   = cm_fatal;
+
+  // BUS SLAVES
+  ldsp_axi #(
+      .AXI_ID_W(AXI_ID_W)
+  ) u_axi (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axi_awid   (s_axi_awid),
+      .s_axi_awaddr (s_axi_awaddr),
+      .s_axi_awlen  (s_axi_awlen),
+      .s_axi_awsize (s_axi_awsize),
+      .s_axi_awburst(s_axi_awburst),
+      .s_axi_awvalid(s_axi_awvalid),
+      .s_axi_awready(s_axi_awready),
+      .s_axi_wdata  (s_axi_wdata),
+      .s_axi_wstrb  (s_axi_wstrb),
+      .s_axi_wlast  (s_axi_wlast),
+      .s_axi_wvalid (s_axi_wvalid),
+      .s_axi_wready (s_axi_wready),
+      .s_axi_bid    (s_axi_bid),
+      .s_axi_bresp  (s_axi_bresp),
+      .s_axi_bvalid (s_axi_bvalid),
+      .s_axi_bready (s_axi_bready),
+      .s_axi_arid   (s_axi_arid),
+      .s_axi_araddr (s_axi_araddr),
+      .s_axi_arlen  (s_axi_arlen),
+      .s_axi_arsize (s_axi_arsize),
+      .s_axi_arburst(s_axi_arburst),
+      .s_axi_arvalid(s_axi_arvalid),
+      .s_axi_arready(s_axi_arready),
+      .s_axi_rid    (s_axi_rid),
+      .s_axi_rdata  (s_axi_rdata),
+      .s_axi_rresp  (s_axi_rresp),
+      .s_axi_rlast  (s_axi_rlast),
+      .s_axi_rvalid (s_axi_rvalid),
+      .s_axi_rready (s_axi_rready),
+      .axi_pt_req   (axi_pt_req),
+      .axi_pt_we    (axi_pt_we),
+      .axi_pt_addr  (axi_pt_addr),
+      .axi_pt_wdata (axi_pt_wdata),
+      .axi_pt_wstrb (axi_pt_wstrb),
+      .pt_dma_gnt   (pt_dma_gnt),
+      .pt_dma_rsp   (pt_dma_rsp),
+      .pt_dma_rdata (pt_dma_rdata),
+      .pt_dma_ce    (pt_dma_ce),
+      .pt_dma_ue    (pt_dma_ue),
+      .pt_dma_syn   (pt_dma_syn),
+      .axi_dt_req   (axi_dt_req),
+      .axi_dt_we    (axi_dt_we),
+      .axi_dt_addr  (axi_dt_addr),
+      .axi_dt_wdata (axi_dt_wdata),
+      .axi_dt_wstrb (axi_dt_wstrb),
+      .dt_dma_gnt   (dt_dma_gnt),
+      .dt_dma_rsp   (dt_dma_rsp),
+      .dt_dma_rdata (dt_dma_rdata),
+      .dt_dma_ce    (dt_dma_ce),
+      .dt_dma_ue    (dt_dma_ue),
+      .dt_dma_syn   (dt_dma_syn),
+      .axi_err_valid(axi_err_valid),
+      .axi_err_ue   (axi_err_ue),
+      .axi_err_array(axi_err_array),
+      .axi_err_addr (axi_err_addr),
+      .axi_err_syn  (axi_err_syn)
+  );
+
+  ldsp_apb u_apb (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .psel        (psel),
+      .penable     (penable),
+      .pwrite      (pwrite),
+      .paddr       (paddr),
+      .pwdata      (pwdata),
+      .prdata      (prdata),
+      .pready      (pready),
+      .pslverr     (pslverr),
+      .sync_irq    (sync_irq),
+      .cm_pc       (cm_pc),
+      .cm_halted   (cm_halted),
+      .cm_fatal    (cm_fatal),
+      .cm_in_entry (cm_in_entry),
+      .ec_err_irq  (ec_err_irq),
+      .ec_elog_info(ec_elog_info),
+      .ec_elog_addr(ec_elog_addr),
+      .ec_elog_pc  (ec_elog_pc),
+      .ec_trec_info(ec_trec_info),
+      .ec_trec_addr(ec_trec_addr),
+      .ec_trec_pc  (ec_trec_pc),
+      .ec_errcnt   (ec_errcnt),
+      .ec_cycles   (ec_cycles),
+      .ec_bundles  (ec_bundles),
+      .ec_macbusy  (ec_macbusy),
+      .ec_stalls   (ec_stalls),
+      .ec_replays  (ec_replays),
+      .apb_run_req (apb_run_req),
+      .apb_halt_req(apb_halt_req),
+      .apb_boot    (apb_boot),
+      .apb_elog_clr(apb_elog_clr),
+      .apb_cnt_clr (apb_cnt_clr)
   );
 
 endmodule
