@@ -826,6 +826,34 @@ module ldsp_lsu_tb;
     end
   end
 
+  // COVERAGE
+  int cover_full = 0;
+  int cover_overlap = 0;
+  int cover_urgent = 0;
+  int cover_dma_retry = 0;
+  int cover_nine_banks = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_lsu.full_block_e1) cover_full++;
+      if (u_lsu.overlap_block_e1) cover_overlap++;
+      if (ls_drn_urgent && dt_drn_gnt) cover_urgent++;
+      if (axi_dt_req && u_dtcm.dma_lost_q) cover_dma_retry++;
+      if (ls_core_req_e1 && dt_core_gnt_e1 && $countones(ls_core_bank_e1) == 9) cover_nine_banks++;
+    end
+  end
+
+  task automatic check_coverage();
+    $display(
+        "cycles held full %0d, held overlap %0d, urgent drains %0d, DMA retries %0d, nine-bank reads %0d",
+        cover_full, cover_overlap, cover_urgent, cover_dma_retry, cover_nine_banks);
+    if (cover_full == 0) fail("buffer never full");
+    if (cover_overlap == 0) fail("no overlap hold");
+    if (cover_urgent == 0) fail("no urgent drain");
+    if (cover_dma_retry == 0) fail("no DMA retry");
+    if (cover_nine_banks == 0) fail("no nine-bank read");
+  endtask
+
   // TRACE
   bit trace_on = 0;
 
@@ -926,6 +954,7 @@ module ldsp_lsu_tb;
     $display("ops committed %0d trapped %0d loads %0d hold cycles %0d", committed_count,
              trapped_count, load_count, hold_cycles);
     $display("DMA beats %0d, longest wait %0d cycles", dma_beats, dma_max_wait);
+    check_coverage();
     $display("control upsets %0d, store buffer address errors %0d", upsets, sb_events);
     if (sb_events != sb_events_expected)
       fail($sformatf("%0d store buffer address errors, expected %0d", sb_events, sb_events_expected
