@@ -90,8 +90,12 @@ module ldsp_align (
   wire [PcW-1:0] start1 = fe_loop_start[2*PcW-1:PcW];
   wire [CountW-1:0] count0 = fe_align_count[CountW-1:0];
   wire [CountW-1:0] count1 = fe_align_count[2*CountW-1:CountW];
-  wire end0 = (end_pc == fe_loop_end[PcW-1:0]) && (count0 != 0);
-  wire end1 = (end_pc == fe_loop_end[2*PcW-1:PcW]) && (count1 != 0);
+  // The distance to each loop end comes from registers alone, so only a
+  // small compare with the length follows the stop-bit decode.
+  wire [PcW-1:0] distance0 = fe_loop_end[PcW-1:0] - pc_q;
+  wire [PcW-1:0] distance1 = fe_loop_end[2*PcW-1:PcW] - pc_q;
+  wire end0 = (distance0 == {10'd0, length, 2'b00}) && (count0 != 0);
+  wire end1 = (distance1 == {10'd0, length, 2'b00}) && (count1 != 0);
   wire back0 = end0 && (count0[CountW-1:1] != 0);
   wire back1 = !back0 && end1 && (count1[CountW-1:1] != 0);
   wire back = back0 || back1;

@@ -135,11 +135,13 @@ module ldsp_fetch (
 
   // F2 CAPTURE
   // A line read on the hope that decode takes its bundle is dropped when the
-  // buffer is still full, and read again.
+  // buffer is still full, and read again. Capture ignores flushes because the
+  // flushed pointers make the entry dead, and this keeps sc_redirect_r and the
+  // aligner compare off the buffer write enables and the TCM enable.
   wire flush = cm_squash || sc_redirect_r || align_restart;
   wire [2:0] cap_count = line1_live ? 3'd2 : 3'd1;
   wire cap_fit = (occupancy + cap_count) <= Entries;
-  wire capture = inflight_q && cap_fit && !flush;
+  wire capture = inflight_q && cap_fit;
   wire drop = inflight_q && !cap_fit;
   wire reread = drop || last_pend_q;
 
@@ -147,10 +149,7 @@ module ldsp_fetch (
   wire req_pair = restart_q || (reread ? last_pair_q : succ_pair);
   wire [LineW-1:0] req_line = restart_q ? align_line : (reread ? last_line_q : succ_line);
   wire [2:0] req_entry = restart_q ? restart_entry_q : (reread ? last_entry_q : succ_entry);
-  // The room check ignores flushes, so that sc_redirect_r and the aligner
-  // tag compare stay off the TCM enable path. A read issued into a flush is
-  // dropped with the rest.
-  wire [2:0] incoming = (inflight_q && cap_fit) ? cap_count : 3'd0;
+  wire [2:0] incoming = capture ? cap_count : 3'd0;
   wire [3:0] demand = {1'b0, occupancy} + {1'b0, incoming} + (req_pair ? 4'd2 : 4'd1);
   wire room = demand <= ({1'b0, Entries} + {2'b00, release_count});
   wire line_req = cm_fetch_en && (restart_q || last_v_q) && room;

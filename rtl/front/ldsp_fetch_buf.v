@@ -51,12 +51,14 @@ module ldsp_fetch_buf (
 
   // LINE STORAGE
   // Data and tags are not reset; an entry is only read after its capture.
+  // A flush does not gate the write, which keeps the aligner compare off the
+  // write enables, because the flushed tail pointer makes the entry dead.
   always @(posedge clk) begin
-    if (fe_cap0 && !fe_flush) begin
+    if (fe_cap0) begin
       code_q[tail0] <= pt_line0_f2;
       line_q[tail0] <= fe_cap_line;
     end
-    if (fe_cap1 && !fe_flush) begin
+    if (fe_cap1) begin
       code_q[tail1] <= pt_line1_f2;
       line_q[tail1] <= fe_cap_line + 11'd1;
     end

@@ -307,12 +307,13 @@ module ldsp_ptcm (
     end
   end
 
+  // Stage 1 data loads every cycle and is qualified by s1_v_q, which keeps
+  // the grant off a wide enable. A scrub read is granted only without a DMA
+  // request, so the request picks the address.
   always @(posedge clk) begin
-    if (dma_any) begin
-      s1_addr_q  <= pt_dma_gnt ? axi_pt_addr : scr_pt_addr;
-      s1_wdata_q <= axi_pt_wdata;
-      s1_wstrb_q <= axi_pt_wstrb;
-    end
+    s1_addr_q  <= axi_pt_req ? axi_pt_addr : scr_pt_addr;
+    s1_wdata_q <= axi_pt_wdata;
+    s1_wstrb_q <= axi_pt_wstrb;
     if (s1_v_q) begin
       s2_addr_q  <= s1_addr_q;
       s2_wdata_q <= s1_wdata_q;
