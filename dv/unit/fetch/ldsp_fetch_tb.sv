@@ -265,7 +265,10 @@ module ldsp_fetch_tb;
 
   task automatic flush_image();
     for (int word = 0; word < Words; word++) begin
-      if (dirty[word]) store_word(word);
+      if (dirty[word]) begin
+        store_word(word);
+        scratch[word] = word_data(word);
+      end
       dirty[word] = 1'b0;
     end
   endtask
@@ -821,6 +824,31 @@ module ldsp_fetch_tb;
     end
   endtask
 
+  // WRAP AT THE TOP OF THE PROGRAM TCM
+  // Streams and loops whose bundles and bodies run from 0x7ffc on to 0x0000,
+  // with one long count.
+  task automatic test_wrap();
+    for (int trial = 0; trial < 32; trial++) begin
+      int base = 32'h7fc0 + 4 * (trial % 16);
+      int pc = base;
+      int setup_pc, loop_start, loop_end;
+      int bundles = 1 + trial % 4;
+      int count = (trial == 31) ? 37 : 1 + trial % 3;
+      act_every.delete();
+      act_visit.delete();
+      emit_random(pc, 2);
+      setup_pc = pc;
+      emit(pc, $urandom_range(1, 4));
+      loop_start = pc;
+      for (int index = 0; index < bundles; index++) emit(pc, trial < 16 ? 4 : $urandom_range(1, 4));
+      loop_end = pc;
+      emit_random(pc, 10);
+      act_every[setup_pc] = loop_of(trial % 2, ((loop_end - loop_start) & PcMask) >> 2, count);
+      start_at(base);
+      run_bundles(3 + bundles * count + 8);
+    end
+  endtask
+
   // STRADDLED LOOP END
   // The loop end falls inside the last body bundle, so the loop never closes
   // while fetch, which sees only lines, still predicts the loop-back.
@@ -911,7 +939,9 @@ module ldsp_fetch_tb;
   // MAIN
   initial begin
     int pc = 0;
-    void'($urandom(1));
+    int seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
     for (int word = 0; word < Words; word++) dirty[word] = 1'b1;
     while (pc < ProgramTop) emit(pc, $urandom_range(1, 4));
     for (int index = ProgramTop >> 2; index < Syllables; index++) image[index] = $urandom;
@@ -933,6 +963,8 @@ module ldsp_fetch_tb;
     $display("nested loops done: errors %0d", errors);
     test_body_transfers();
     $display("body transfers done: %0d redirects timed, errors %0d", redirects_timed, errors);
+    test_wrap();
+    $display("wrap at the top done: errors %0d", errors);
     test_straddle();
     $display("straddled loop ends done: %0d aligner restarts, errors %0d", restarts, errors);
     test_random();
