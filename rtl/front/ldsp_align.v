@@ -90,6 +90,7 @@ module ldsp_align (
   wire [PcW-1:0] start1 = fe_loop_start[2*PcW-1:PcW];
   wire [CountW-1:0] count0 = fe_align_count[CountW-1:0];
   wire [CountW-1:0] count1 = fe_align_count[2*CountW-1:CountW];
+
   // The distance to each loop end comes from registers alone, so only a
   // small compare with the length follows the stop-bit decode.
   wire [PcW-1:0] distance0 = fe_loop_end[PcW-1:0] - pc_q;
@@ -131,6 +132,7 @@ module ldsp_align (
   assign fe_align_take = dec_take_d && ready;
   assign fe_advance = fe_align_take ? fe_release : 2'd0;
   assign fe_align_line = line;
+
   // Fetch restarts with loop prediction from the end of this bundle, because
   // a bundle that straddles a loop end must not loop back.
   assign fe_align_entry = (head_present && head_match) ? span - 3'd1 : {1'b0, offset};

@@ -50,9 +50,9 @@ module ldsp_fetch_buf (
   end
 
   // LINE STORAGE
-  // Data and tags are not reset; an entry is only read after its capture.
-  // A flush does not gate the write, which keeps the aligner compare off the
-  // write enables, because the flushed tail pointer makes the entry dead.
+  // Data and tags are not reset, because an entry is only read after its
+  // capture. A flush does not gate the write, which keeps the aligner compare
+  // off the write enables, since the flushed tail pointer makes the entry dead.
   always @(posedge clk) begin
     if (fe_cap0) begin
       code_q[tail0] <= pt_line0_f2;

@@ -21,7 +21,7 @@ module ldsp_loop_pred (
   wire many1 = (count1[31:1] != 31'd0);
 
   // Level 1 is met first only when its end lies strictly before the level 0
-  // end; at one address level 0 is checked first.
+  // end. At one shared address level 0 is checked first.
   wire first1 = hit1 && (!hit0 || (end_offset1 < end_offset0));
 
   // DECISION AND COUNTS

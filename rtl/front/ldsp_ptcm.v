@@ -55,7 +55,7 @@ module ldsp_ptcm (
 
   // DMA AGE
   // A beat that keeps losing climbs above sequential fetch and then above a
-  // redirect, so DMA always finishes within two cycles of contention.
+  // redirect, so fetch alone can hold a DMA beat back for two cycles at most.
   reg [1:0] dma_lost_q;
   wire dma_part = axi_pt_we && (axi_pt_wstrb != 8'hff);
   wire dma_old = dma_lost_q[1];
@@ -68,8 +68,8 @@ module ldsp_ptcm (
   end
 
   // RESPONSE PIPE
-  // Stage 1 is the cycle after the grant, stage 2 holds the raw code word and
-  // returns the response; a partial write also writes the bank from stage 2.
+  // Stage 1 is the cycle after the grant. Stage 2 holds the raw code word and
+  // returns the response, and a partial write writes its bank from there.
   reg              s1_v_q;
   reg              s1_scrub_q;
   reg              s1_we_q;
