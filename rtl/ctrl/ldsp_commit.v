@@ -144,9 +144,7 @@ module ldsp_commit (
     output wire        cm_ev_trap,
     output wire        cm_rev_valid,  // control-state upset, array CTRL
     output wire        cm_rev_ue,
-    output wire [31:0] cm_rev_addr,
     output wire [ 7:0] cm_rev_syn,
-    output wire [14:0] cm_rev_pc,
     output wire        cm_fatal_ev,
 
     // COMMIT TRACE
@@ -189,7 +187,6 @@ module ldsp_commit (
   localparam integer NWords = 19;
   localparam integer WordScratch = 17;
   localparam integer WordPc = 18;
-  localparam [31:0] PcLogIndex = 32'd32;  // ELOG_ADDR of the committed PC
   localparam [LDSP_PC_W-1:0] PcAlign = ~15'd3;
 
   // MTC WRITE MASKS
@@ -228,7 +225,6 @@ module ldsp_commit (
   wire [NWords*XLen-1:0] cr_rdata;
   wire                   cr_ce;
   wire                   cr_ue;
-  wire [            4:0] cr_err_idx;
   wire [            6:0] cr_err_syn;
 
   ldsp_ctrl_regs #(
@@ -241,7 +237,6 @@ module ldsp_commit (
       .cr_rdata  (cr_rdata),
       .cr_ce     (cr_ce),
       .cr_ue     (cr_ue),
-      .cr_err_idx(cr_err_idx),
       .cr_err_syn(cr_err_syn)
   );
 
@@ -267,8 +262,9 @@ module ldsp_commit (
   reg [2:0] loop_hist_q;  // loop registers changed 1, 2 and 3 cycles ago
 
   wire running = !halted_q;
-  wire run_req = ((sync_run && !run_prev_q) || apb_run_req) && halted_q && !fatal_q && !cr_ue;
-  wire halt_req = sync_halt || halt_pend_q;
+  wire halt_req = sync_halt || halt_pend_q || apb_halt_req;
+  wire run_req = ((sync_run && !run_prev_q) || apb_run_req) && halted_q && !fatal_q && !cr_ue &&
+      !halt_req;
   wire bundle = iss_v_c && running;
 
   // REFETCH CHECKS
@@ -317,13 +313,13 @@ module ldsp_commit (
   wire ctrl_fatal = cr_ue && !fatal_q;
   wire take_refetch = bundle && !ctrl_fatal && refetch;
   wire take_exc = bundle && !ctrl_fatal && !refetch && exception;
-  wire take_irq = bundle && !ctrl_fatal && !refetch && !exception && irq_pending;
+  wire quiet = !ctrl_fatal && !(bundle && (refetch || exception));
+  wire take_halt = running && halt_req && quiet;
+  wire take_irq = bundle && quiet && !halt_req && irq_pending;
   wire trap_entry = take_exc || take_irq;
   wire nested_fatal = trap_entry && in_entry_q;
   wire enter_fatal = ctrl_fatal || nested_fatal;
-  wire quiet = !ctrl_fatal && !(bundle && (refetch || exception || irq_pending));
-  wire take_halt = running && halt_req && quiet;
-  wire commit = bundle && quiet && !halt_req;
+  wire commit = bundle && quiet && !halt_req && !irq_pending;
   wire serialize = commit && (sc_mtc_c || sc_rft_c || sc_halt_c);
   wire halt_now = take_halt || (commit && sc_halt_c) || enter_fatal;
 
@@ -337,7 +333,7 @@ module ldsp_commit (
   wire end1 = (bundle_end == le1) && (lc1 != {XLen{1'b0}});
   wire last0 = (lc0 == {{(XLen - 1) {1'b0}}, 1'b1});
   wire last1 = (lc1 == {{(XLen - 1) {1'b0}}, 1'b1});
-  wire linear = !sc_taken_c;
+  wire linear = !sc_taken_c && !sc_rft_c;
   wire back0 = linear && end0 && !last0;
   wire step0 = linear && end0;
   wire back1 = linear && !back0 && end1 && !last1;
@@ -605,7 +601,7 @@ module ldsp_commit (
         parity_err ? LDSP_ARR_PIPE : LDSP_ARR_CTRL,
         LDSP_SRC_CHECK,
         parity_slot,
-        parity_err ? {XLen{1'b0}} : PcLogIndex,
+        {XLen{1'b0}},
         8'd0
       };
     end else begin
@@ -614,21 +610,15 @@ module ldsp_commit (
     end
   end
 
-  assign cm_ev_pc   = iss_pc_c;
+  assign cm_ev_pc = iss_pc_c;
   assign cm_ev_trap = take_exc && ecc_err;
 
   // CONTROL STATE UPSET EVENT
   // An uncorrectable word stays uncorrectable, so it is logged once, on the
   // way into the fatal halt.
-  wire [XLen-1:0] upset_index =
-      (cr_err_idx == WordPc[4:0]) ? PcLogIndex :
-      (cr_err_idx == WordScratch[4:0]) ? {27'd0, LDSP_CR_SCRATCH} : {27'd0, cr_err_idx};
-
   assign cm_rev_valid = ctrl_fatal || (cr_ce && !cr_ue);
   assign cm_rev_ue = cr_ue;
-  assign cm_rev_addr = upset_index;
   assign cm_rev_syn = {1'b0, cr_err_syn};
-  assign cm_rev_pc = pc;
   assign cm_fatal_ev = enter_fatal;
 
   // COMMIT TRACE

@@ -15,7 +15,6 @@ module ldsp_ctrl_regs #(
     // UPSETS
     output wire       cr_ce,
     output wire       cr_ue,
-    output reg  [4:0] cr_err_idx,  // lowest failing word, uncorrectable first
     output reg  [6:0] cr_err_syn
 );
 
@@ -74,22 +73,16 @@ module ldsp_ctrl_regs #(
   endgenerate
 
   // FIRST FAILING WORD
+  // The syndrome of the lowest failing word is reported, an uncorrectable one first.
   integer i;
 
   always @(*) begin
-    cr_err_idx = 5'd0;
     cr_err_syn = {R{1'b0}};
     for (i = N - 1; i >= 0; i = i - 1) begin
-      if (word_ce[i]) begin
-        cr_err_idx = i[4:0];
-        cr_err_syn = word_syn[i*R+:R];
-      end
+      if (word_ce[i]) cr_err_syn = word_syn[i*R+:R];
     end
     for (i = N - 1; i >= 0; i = i - 1) begin
-      if (word_ue[i]) begin
-        cr_err_idx = i[4:0];
-        cr_err_syn = word_syn[i*R+:R];
-      end
+      if (word_ue[i]) cr_err_syn = word_syn[i*R+:R];
     end
   end
 

@@ -15,12 +15,10 @@ module ldsp_errctl (
     input wire        cm_ev_trap,
 
     // CONTROL STATE UPSET AND FATAL HALT
-    input wire        cm_rev_valid,
-    input wire        cm_rev_ue,
-    input wire [31:0] cm_rev_addr,
-    input wire [ 7:0] cm_rev_syn,
-    input wire [14:0] cm_rev_pc,
-    input wire        cm_fatal_ev,
+    input wire       cm_rev_valid,
+    input wire       cm_rev_ue,
+    input wire [7:0] cm_rev_syn,
+    input wire       cm_fatal_ev,
 
     // DMA
     input wire        axi_err_valid,
@@ -88,7 +86,7 @@ module ldsp_errctl (
   localparam integer RecTrap = RecUe + 1;
   localparam integer RecW = RecTrap + 1;
 
-  localparam integer NSources = 5;
+  localparam integer NSources = 6;
 
   // CLEAR BITS
   localparam integer ClrElog = 0;
@@ -100,11 +98,16 @@ module ldsp_errctl (
   localparam integer CntStalls = 13;
 
   // EVENT SOURCES, in log priority order for equal rank
+  // Events without a bundle log slot 0, address 0 for CTRL and NONE, and PC 0.
   wire [NSources-1:0] event_valid = {
-    pt_poison_ev, dt_poison_ev, axi_err_valid, cm_rev_valid, cm_ev_valid
+    cm_fatal_ev, pt_poison_ev, dt_poison_ev, axi_err_valid, cm_rev_valid, cm_ev_valid
   };
 
+  wire [PcW-1:0] no_pc = {PcW{1'b0}};
+  wire [XLen-1:0] no_addr = {XLen{1'b0}};
+
   wire [NSources*RecW-1:0] event_record = {
+    {1'b0, 1'b1, LDSP_ARR_NONE, LDSP_SRC_CHECK, LDSP_SLOT_SB, no_addr, 8'd0, no_pc},
     {
       1'b0,
       1'b1,
@@ -114,40 +117,22 @@ module ldsp_errctl (
       17'd0,
       pt_poison_addr,
       pt_poison_syn,
-      {PcW{1'b0}}
+      no_pc
     },
     {
       1'b0,
       1'b1,
       LDSP_ARR_DTCM,
       LDSP_SRC_DRAIN,
-      LDSP_SLOT_LS,
+      LDSP_SLOT_SB,
       16'd0,
       dt_poison_addr,
       1'b0,
       dt_poison_syn,
-      {PcW{1'b0}}
+      no_pc
     },
-    {
-      1'b0,
-      axi_err_ue,
-      axi_err_array,
-      LDSP_SRC_DMA,
-      LDSP_SLOT_SB,
-      axi_err_addr,
-      axi_err_syn,
-      {PcW{1'b0}}
-    },
-    {
-      1'b0,
-      cm_rev_ue,
-      LDSP_ARR_CTRL,
-      LDSP_SRC_CHECK,
-      LDSP_SLOT_SB,
-      cm_rev_addr,
-      cm_rev_syn,
-      cm_rev_pc
-    },
+    {1'b0, axi_err_ue, axi_err_array, LDSP_SRC_DMA, LDSP_SLOT_SB, axi_err_addr, axi_err_syn, no_pc},
+    {1'b0, cm_rev_ue, LDSP_ARR_CTRL, LDSP_SRC_CHECK, LDSP_SLOT_SB, no_addr, cm_rev_syn, no_pc},
     {cm_ev_trap, cm_ev_ue, cm_ev_array, cm_ev_source, cm_ev_slot, cm_ev_addr, cm_ev_syn, cm_ev_pc}
   };
 
@@ -250,7 +235,7 @@ module ldsp_errctl (
   assign ec_err_irq   = errirq_q;
 
   // ERROR COUNTERS
-  // Two events of one array in a cycle both count, so the step can be two or more.
+  // Events of one array in the same cycle all count, so the step can exceed one.
   genvar array;
   generate
     for (array = 0; array < NArrays; array = array + 1) begin : g_errcnt
@@ -267,12 +252,12 @@ module ldsp_errctl (
         end
       end
 
-      wire [XLen:0] sum = {1'b0, count_q} + {{(XLen - 2) {1'b0}}, step};
+      // A clear from APB applies before an event of the same cycle.
+      wire [XLen-1:0] base = apb_cnt_clr[array] ? {XLen{1'b0}} : count_q;
+      wire [  XLen:0] sum = {1'b0, base} + {{(XLen - 2) {1'b0}}, step};
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          count_q <= {XLen{1'b0}};
-        end else if (apb_cnt_clr[array]) begin
           count_q <= {XLen{1'b0}};
         end else if (sum[XLen]) begin
           count_q <= {XLen{1'b1}};

@@ -1,4 +1,4 @@
-// Free-running 32-bit event counter with a synchronous clear.
+// Free-running 32-bit event counter; a clear applies before a step in the same cycle.
 module ldsp_errctl_count (
     input  wire        clk,
     input  wire        rst_n,
@@ -10,10 +10,8 @@ module ldsp_errctl_count (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_o <= 32'd0;
-    end else if (clear_i) begin
-      count_o <= 32'd0;
-    end else if (step_i) begin
-      count_o <= count_o + 32'd1;
+    end else if (clear_i || step_i) begin
+      count_o <= (clear_i ? 32'd0 : count_o) + {31'd0, step_i};
     end
   end
 
