@@ -35,6 +35,12 @@ module ldsp_errctl (
     input wire [14:0] pt_poison_addr,
     input wire [ 7:0] pt_poison_syn,
 
+    // STORE BUFFER ENTRY UPSET AT DRAIN
+    input wire       ls_sb_err_ev,
+    input wire       ls_sb_err_ue,
+    input wire [6:0] ls_sb_err_syn,
+    input wire [2:0] ls_sb_err_idx,
+
     // ACTIVITY
     input wire cm_halted,
     input wire cm_commit_c,
@@ -86,7 +92,7 @@ module ldsp_errctl (
   localparam integer RecTrap = RecUe + 1;
   localparam integer RecW = RecTrap + 1;
 
-  localparam integer NSources = 6;
+  localparam integer NSources = 7;
 
   // CLEAR BITS
   localparam integer ClrElog = 0;
@@ -100,7 +106,7 @@ module ldsp_errctl (
   // EVENT SOURCES, in log priority order for equal rank
   // Events without a bundle log slot 0, address 0 for CTRL and NONE, and PC 0.
   wire [NSources-1:0] event_valid = {
-    cm_fatal_ev, pt_poison_ev, dt_poison_ev, axi_err_valid, cm_rev_valid, cm_ev_valid
+    cm_fatal_ev, ls_sb_err_ev, pt_poison_ev, dt_poison_ev, axi_err_valid, cm_rev_valid, cm_ev_valid
   };
 
   wire [PcW-1:0] no_pc = {PcW{1'b0}};
@@ -108,6 +114,18 @@ module ldsp_errctl (
 
   wire [NSources*RecW-1:0] event_record = {
     {1'b0, 1'b1, LDSP_ARR_NONE, LDSP_SRC_CHECK, LDSP_SLOT_SB, no_addr, 8'd0, no_pc},
+    {
+      1'b0,
+      ls_sb_err_ue,
+      LDSP_ARR_STBUF,
+      LDSP_SRC_DRAIN,
+      LDSP_SLOT_SB,
+      29'd0,
+      ls_sb_err_idx,
+      1'b0,
+      ls_sb_err_syn,
+      no_pc
+    },
     {
       1'b0,
       1'b1,
@@ -172,7 +190,8 @@ module ldsp_errctl (
   wire trap_event = cm_ev_valid && cm_ev_trap;
   wire elog_live = elog_valid_q && !apb_elog_clr[ClrElog];
   wire trec_live = trec_valid_q && !apb_elog_clr[ClrTrec];
-  wire errirq_set = cm_fatal_ev || (axi_err_valid && axi_err_ue) || dt_poison_ev || pt_poison_ev;
+  wire errirq_set = cm_fatal_ev || (axi_err_valid && axi_err_ue) || dt_poison_ev || pt_poison_ev ||
+      (ls_sb_err_ev && ls_sb_err_ue);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -42,7 +42,6 @@ module ldsp_scalar (
     output wire [31:0] sc_res_data_c,
 
     // Control at C
-    output wire        sc_ctrl_c,
     output wire        sc_mtc_c,
     output wire        sc_mfc_c,
     output wire [ 4:0] sc_mtc_idx_c,
@@ -311,7 +310,6 @@ module ldsp_scalar (
   assign sc_rft_c      = v_c && (opcode_c == LDSP_SB_RFT);
   assign sc_halt_c     = v_c && (opcode_c == LDSP_SB_HALT);
   assign sc_loop_set_c = v_c && is_loop_op(opcode_c);
-  assign sc_ctrl_c     = sc_mtc_c || sc_trap_c || sc_rft_c || sc_halt_c || sc_loop_set_c;
   assign sc_mtc_idx_c  = syl_c[LDSP_SB_CREG_HI:LDSP_SB_CREG_LO];
   assign sc_mtc_data_c = data_c;
   assign sc_loop_lvl_c = syl_c[LDSP_SB_LVL];
