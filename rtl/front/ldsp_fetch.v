@@ -53,6 +53,9 @@ module ldsp_fetch (
   localparam integer CountW = 32;
   localparam [2:0] Entries = 3'd4;
 
+  // A loop setup redirects like a taken branch, to LS or, with count 0, LE.
+  wire                redirect_r = sc_redirect_r || sc_loop_set_r;
+
   wire [        29:0] loop_start;
   wire [        29:0] loop_end;
   wire [        25:0] loop_last;  // syllable address of the last body syllable
@@ -136,9 +139,9 @@ module ldsp_fetch (
   // F2 CAPTURE
   // A line read on the hope that decode takes its bundle is dropped when the
   // buffer is still full, and read again. Capture ignores flushes because the
-  // flushed pointers make the entry dead, and this keeps sc_redirect_r and the
+  // flushed pointers make the entry dead, and this keeps the R stage redirect and the
   // aligner compare off the buffer write enables and the TCM enable.
-  wire flush = cm_squash || sc_redirect_r || align_restart;
+  wire flush = cm_squash || redirect_r || align_restart;
   wire [2:0] cap_count = line1_live ? 3'd2 : 3'd1;
   wire cap_fit = (occupancy + cap_count) <= Entries;
   wire capture = inflight_q && cap_fit;
@@ -157,9 +160,9 @@ module ldsp_fetch (
 
   // The R stage redirect bypasses everything above so that the TCM address
   // is one mux away from sc_target_r.
-  assign fe_req_f1 = sc_redirect_r || line_req;
-  assign fe_redirect_f1 = sc_redirect_r || (line_req && req_pair);
-  assign fe_line_f1 = sc_redirect_r ? sc_target_r[PcW-1:4] : req_line;
+  assign fe_req_f1 = redirect_r || line_req;
+  assign fe_redirect_f1 = redirect_r || (line_req && req_pair);
+  assign fe_line_f1 = redirect_r ? sc_target_r[PcW-1:4] : req_line;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -171,15 +174,15 @@ module ldsp_fetch (
       last_line_q <= {LineW{1'b0}};
       last_entry_q <= 3'd0;
       last_pair_q <= 1'b0;
-    end else if (cm_squash || (sc_redirect_r && !pt_gnt_f1) || (!sc_redirect_r && align_restart)) begin
+    end else if (cm_squash || (redirect_r && !pt_gnt_f1) || (!redirect_r && align_restart)) begin
       last_v_q <= 1'b0;
       last_pend_q <= 1'b0;
       inflight_q <= 1'b0;
       restart_q <= 1'b1;
       if (cm_squash) restart_entry_q <= {1'b0, cm_restart_pc[3:2]};
-      else if (sc_redirect_r) restart_entry_q <= {1'b0, sc_target_r[3:2]};
+      else if (redirect_r) restart_entry_q <= {1'b0, sc_target_r[3:2]};
       else restart_entry_q <= align_entry;
-    end else if (sc_redirect_r) begin
+    end else if (redirect_r) begin
       last_v_q <= 1'b1;
       last_pend_q <= 1'b0;
       inflight_q <= 1'b1;
@@ -203,7 +206,7 @@ module ldsp_fetch (
 
   // LOOP STATE
   wire fetch_load = line_gnt && !flush && !restart_q && !reread;
-  wire fetch_resync = align_restart && !cm_squash && !sc_redirect_r;
+  wire fetch_resync = align_restart && !cm_squash && !redirect_r;
 
   ldsp_loop_ctl u_loop (
       .clk            (clk),
@@ -215,7 +218,7 @@ module ldsp_fetch (
       .cm_ls1         (cm_ls1),
       .cm_le1         (cm_le1),
       .cm_lc1         (cm_lc1),
-      .sc_redirect_r  (sc_redirect_r),
+      .sc_redirect_r  (redirect_r),
       .sc_loop_set_r  (sc_loop_set_r),
       .sc_loop_lvl_r  (sc_loop_lvl_r),
       .sc_loop_ls_r   (sc_loop_ls_r),
@@ -258,7 +261,7 @@ module ldsp_fetch (
       .rst_n         (rst_n),
       .cm_squash     (cm_squash),
       .cm_restart_pc (cm_restart_pc),
-      .sc_redirect_r (sc_redirect_r),
+      .sc_redirect_r (redirect_r),
       .sc_target_r   (sc_target_r),
       .fe_occupancy  (occupancy),
       .fe_head_code  (head_code),

@@ -361,7 +361,12 @@ module ldsp_fetch_tb;
   wire [14:0] r_loop_end = r_loop_start + {r_act.body, 2'b00};
 
   assign iss_issue_r = r_v && !stall_q && !hold && !cm_squash;
-  assign sc_redirect_r = iss_issue_r && (r_act.kind != ACT_NONE);
+  // The scalar unit raises sc_redirect_r with a loop setup. Some runs leave
+  // it low, which fetch must treat the same way.
+  bit loop_redirects = 1'b1;
+
+  assign sc_redirect_r = iss_issue_r && ((r_act.kind == ACT_BRANCH) ||
+      ((r_act.kind == ACT_LOOP) && loop_redirects));
   assign sc_loop_set_r = iss_issue_r && (r_act.kind == ACT_LOOP);
   assign sc_target_r = (r_act.kind == ACT_BRANCH) ? r_act.target :
       ((r_act.count == 0) ? r_loop_end : r_loop_start);
@@ -370,7 +375,8 @@ module ldsp_fetch_tb;
   assign sc_loop_le_r = r_loop_end;
   assign sc_loop_cnt_r = r_act.count;
   assign dec_lpend_r = r_lpend;
-  assign dec_take_d = fe_v_d && (!r_v || iss_issue_r) && !sc_redirect_r && !cm_squash;
+  assign dec_take_d = fe_v_d && (!r_v || iss_issue_r) && !sc_redirect_r && !sc_loop_set_r &&
+      !cm_squash;
 
   // ISSUE CHECK
   // Every issued bundle is compared with the model, and in timed runs the
@@ -735,6 +741,7 @@ module ldsp_fetch_tb;
                        loop_start, loop_end, ok);
             if (!ok) continue;
             shapes++;
+            loop_redirects = (shapes % 3 != 0);
             shape_seen[bundles-1][lines-1]++;
             start_at(base);
             run_bundles(4 + bundles * count + 8);
@@ -742,6 +749,7 @@ module ldsp_fetch_tb;
         end
       end
     end
+    loop_redirects = 1'b1;
     $display("loop shapes run: %0d", shapes);
     for (int bundles = 1; bundles <= 4; bundles++) begin
       $display("  %0d bundles over 1, 2, 3 lines: %0d %0d %0d", bundles, shape_seen[bundles-1][0],
