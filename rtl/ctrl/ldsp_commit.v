@@ -514,12 +514,15 @@ module ldsp_commit (
   end
 
   // PRECISE ERROR EVENT
-  // Read errors are ranked fetch, scalar, vector, accumulator, data, and the
-  // first one present is logged.
+  // Read errors are ranked fetch, operand, data, and the first one present is
+  // logged. Among operand reads an uncorrectable error goes first, then the
+  // order is scalar, vector, accumulator.
   localparam integer ErrW = 1 + 4 + 3 + 2 + XLen + 8;
   localparam integer NReads = 5;
 
-  wire [NReads-1:0] read_hit = {data_ecc, acc_ecc, vreg_ecc, sreg_ecc, fetch_ecc};
+  wire [2:0] operand_ue = {vm_aerr_ue_c, iss_verr_ue_c, iss_serr_ue_c};
+  wire [2:0] operand_hit = (|operand_ue) ? operand_ue : {acc_ecc, vreg_ecc, sreg_ecc};
+  wire [NReads-1:0] read_hit = {data_ecc, operand_hit, fetch_ecc};
   wire [NReads*ErrW-1:0] read_record = {
     {
       ls_derr_ue_c,
