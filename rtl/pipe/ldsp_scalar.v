@@ -98,8 +98,8 @@ module ldsp_scalar (
   endfunction
 
   // R STAGE TRANSFER RESOLUTION
-  // Kept to one compare and a target mux because sc_redirect_r drives the
-  // program TCM address in this cycle.
+  // The compares and the target mux stay shallow because sc_redirect_r drives
+  // the program TCM address in this cycle.
   wire [5:0] opcode_r = dec_sb_syl_r[LDSP_SYL_OPC_HI:LDSP_SYL_OPC_LO];
   wire [XLen-1:0] rs1_r = iss_sop_r[XLen-1:0];
   wire [XLen-1:0] rs2_r = iss_sop_r[2*XLen-1:XLen];
