@@ -219,10 +219,6 @@ module ldsp_core #(
   wire          sc_taken_c;
   wire [  14:0] sc_target_c;
   wire          sc_par_err_c;
-  // Commit decodes the control flags one by one.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire          sc_ctrl_c;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // VECTOR SLOTS
   wire          vm_vrd_we_c;
@@ -291,12 +287,10 @@ module ldsp_core #(
   wire [  15:0] ls_drn_part;
   wire [  63:0] ls_drn_bmask;
   wire          dt_drn_gnt;
-  // The error log has no input for store-buffer upsets.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire          ls_sb_err_ev;
   wire          ls_sb_err_ue;
   wire [   6:0] ls_sb_err_syn;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [   2:0] ls_sb_err_idx;
   wire          dt_poison_ev;
   wire [  15:0] dt_poison_addr;
   wire [   6:0] dt_poison_syn;
@@ -774,7 +768,6 @@ module ldsp_core #(
       .sc_res_we_c    (sc_res_we_c),
       .sc_res_idx_c   (sc_res_idx_c),
       .sc_res_data_c  (sc_res_data_c),
-      .sc_ctrl_c      (sc_ctrl_c),
       .sc_mtc_c       (sc_mtc_c),
       .sc_mfc_c       (sc_mfc_c),
       .sc_mtc_idx_c   (sc_mtc_idx_c),
@@ -907,7 +900,8 @@ module ldsp_core #(
       .dt_drn_gnt     (dt_drn_gnt),
       .ls_sb_err_ev   (ls_sb_err_ev),
       .ls_sb_err_ue   (ls_sb_err_ue),
-      .ls_sb_err_syn  (ls_sb_err_syn)
+      .ls_sb_err_syn  (ls_sb_err_syn),
+      .ls_sb_err_idx  (ls_sb_err_idx)
   );
 
   // DATA TCM
@@ -1138,6 +1132,10 @@ module ldsp_core #(
       .pt_poison_ev  (pt_poison_ev),
       .pt_poison_addr(pt_poison_addr),
       .pt_poison_syn (pt_poison_syn),
+      .ls_sb_err_ev  (ls_sb_err_ev),
+      .ls_sb_err_ue  (ls_sb_err_ue),
+      .ls_sb_err_syn (ls_sb_err_syn),
+      .ls_sb_err_idx (ls_sb_err_idx),
       .cm_halted     (cm_halted),
       .cm_commit_c   (cm_commit_c),
       .vm_busy_e1    (vm_busy_e1),
