@@ -79,7 +79,8 @@ module ldsp_lsu (
     // STORE BUFFER ADDRESS ERROR
     output       ls_sb_err_ev,
     output       ls_sb_err_ue,
-    output [6:0] ls_sb_err_syn
+    output [6:0] ls_sb_err_syn,
+    output [2:0] ls_sb_err_idx
 );
 
   `include "ldsp_isa.vh"
@@ -329,7 +330,8 @@ module ldsp_lsu (
       .dt_drn_gnt   (dt_drn_gnt),
       .err_ev_o     (ls_sb_err_ev),
       .err_ue_o     (ls_sb_err_ue),
-      .err_syn_o    (ls_sb_err_syn)
+      .err_syn_o    (ls_sb_err_syn),
+      .err_idx_o    (ls_sb_err_idx)
   );
 
   // E2 REGISTER

@@ -34,7 +34,8 @@ module ldsp_stbuf (
     // ENTRY ADDRESS ERROR
     output       err_ev_o,
     output       err_ue_o,
-    output [6:0] err_syn_o
+    output [6:0] err_syn_o,
+    output [2:0] err_idx_o
 );
 
   `include "ldsp_params.vh"
@@ -196,6 +197,7 @@ module ldsp_stbuf (
   assign err_ev_o   = head_ready && (head_ce || head_ue) && (drop || dt_drn_gnt);
   assign err_ue_o   = head_ue;
   assign err_syn_o  = head_syn;
+  assign err_idx_o  = head_index;
 
   // BANK MAPPING
   generate

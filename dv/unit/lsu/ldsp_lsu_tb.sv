@@ -1,5 +1,6 @@
 // Self-checking testbench for the load-store unit with the data TCM.
 `timescale 1ns / 1ps
+`default_nettype none
 
 module ldsp_lsu_tb;
 
@@ -76,6 +77,7 @@ module ldsp_lsu_tb;
   logic          ls_sb_err_ev;
   logic          ls_sb_err_ue;
   logic [   6:0] ls_sb_err_syn;
+  logic [   2:0] ls_sb_err_idx;
   logic          dt_poison_ev;
   logic [  15:0] dt_poison_addr;
   logic [   6:0] dt_poison_syn;
@@ -150,7 +152,8 @@ module ldsp_lsu_tb;
       .dt_drn_gnt     (dt_drn_gnt),
       .ls_sb_err_ev   (ls_sb_err_ev),
       .ls_sb_err_ue   (ls_sb_err_ue),
-      .ls_sb_err_syn  (ls_sb_err_syn)
+      .ls_sb_err_syn  (ls_sb_err_syn),
+      .ls_sb_err_idx  (ls_sb_err_idx)
   );
 
   ldsp_dtcm u_dtcm (
@@ -887,6 +890,7 @@ module ldsp_lsu_tb;
   int poison_events = 0;
   int sb_events = 0;
   int sb_events_expected = 0;
+  int sb_event_index = 0;
 
   always @(posedge clk) begin
     if (rst_n && dt_poison_ev) begin
@@ -902,6 +906,9 @@ module ldsp_lsu_tb;
     if (rst_n && ls_sb_err_ev) begin
       sb_events++;
       if (ls_sb_err_ue) fail("uncorrectable store buffer address");
+      if (ls_sb_err_idx != 3'(sb_event_index))
+        fail($sformatf(
+             "store buffer error at entry %0d, expected %0d", ls_sb_err_idx, sb_event_index));
       if (sb_events > sb_events_expected) fail("store buffer address error without an upset");
     end
   end
@@ -989,3 +996,5 @@ module ldsp_lsu_tb;
   end
 
 endmodule
+
+`default_nettype wire

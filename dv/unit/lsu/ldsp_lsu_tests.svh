@@ -292,6 +292,7 @@ task automatic test_entry_upset();
   index = (u_lsu.u_stbuf.tail_ptr - 1) & 7;
   u_lsu.u_stbuf.meta_q[index][6] ^= 1'b1;
   sb_events_expected++;
+  sb_event_index = index;
   #1;
   if (!u_lsu.sb_overlap) fail("damaged entry does not overlap every access");
   drain_all();
