@@ -10,12 +10,16 @@ module ldsp_fetch_sva (
     input logic [  1:0] advance,
     input logic         fe_req_f1,
     input logic         fe_redirect_f1,
+    input logic [ 10:0] fe_line_f1,
+    input logic         redirect_r,
+    input logic [ 10:0] target_line,
     input logic         fe_v_d,
     input logic         dec_take_d,
     input logic [ 14:0] fe_pc_d,
     input logic [127:0] fe_syl_d,
     input logic [  2:0] fe_len_d,
-    input logic [ 14:0] fe_next_pc_d
+    input logic [ 14:0] fe_next_pc_d,
+    input logic [  1:0] fe_cw_n_d
 );
 
   // BUFFER BOUNDS
@@ -37,10 +41,18 @@ module ldsp_fetch_sva (
   a_redirect_is_request :
   assert property (@(posedge clk) disable iff (!rst_n) fe_redirect_f1 |-> fe_req_f1);
 
+  // The target line pair goes to the program TCM in the redirect cycle.
+  a_redirect_same_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    redirect_r |-> fe_req_f1 && fe_redirect_f1 && (fe_line_f1 == target_line));
+
   // D STAGE
   a_length_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     fe_v_d |-> (fe_len_d >= 3'd1) && (fe_len_d <= 3'd4));
+
+  a_words_range :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_v_d |-> fe_cw_n_d != 2'd0);
 
   a_take_valid :
   assert property (@(posedge clk) disable iff (!rst_n) dec_take_d |-> fe_v_d);
@@ -74,10 +86,14 @@ bind ldsp_fetch ldsp_fetch_sva u_fetch_sva (
     .advance       (advance),
     .fe_req_f1     (fe_req_f1),
     .fe_redirect_f1(fe_redirect_f1),
+    .fe_line_f1    (fe_line_f1),
+    .redirect_r    (redirect_r),
+    .target_line   (sc_target_r[14:4]),
     .fe_v_d        (fe_v_d),
     .dec_take_d    (dec_take_d),
     .fe_pc_d       (fe_pc_d),
     .fe_syl_d      (fe_syl_d),
     .fe_len_d      (fe_len_d),
-    .fe_next_pc_d  (fe_next_pc_d)
+    .fe_next_pc_d  (fe_next_pc_d),
+    .fe_cw_n_d     (fe_cw_n_d)
 );

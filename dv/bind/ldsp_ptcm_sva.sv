@@ -14,8 +14,8 @@ module ldsp_ptcm_sva (
     input logic [ 1:0] hold,
     input logic        dma_part,
     input logic        axi_pt_req,
-    input logic [11:0] axi_pt_addr,
-    input logic [ 1:0] dma_lost_q,
+    input logic        dma_bank,
+    input logic        dma_old,
     input logic        rep_pt_req,
     input logic        pt_dma_gnt,
     input logic        pt_dma_rsp,
@@ -70,13 +70,13 @@ module ldsp_ptcm_sva (
 
   a_dma_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pt_dma_gnt |-> axi_pt_req && (dma_gnt == (axi_pt_addr[1] ? 2'b10 : 2'b01)));
+    pt_dma_gnt |-> axi_pt_req && (dma_gnt == (dma_bank ? 2'b10 : 2'b01)));
 
   // A beat that has lost twice wins unless a read-modify-write or a repair
   // owns its bank.
   a_dma_aged_wins :
   assert property (@(posedge clk) disable iff (!rst_n)
-    axi_pt_req && dma_lost_q[1] && !hold[axi_pt_addr[1]] && !rep_pt_req |-> pt_dma_gnt);
+    axi_pt_req && dma_old && !hold[dma_bank] && !rep_pt_req |-> pt_dma_gnt);
 
 endmodule
 
@@ -95,8 +95,8 @@ bind ldsp_ptcm ldsp_ptcm_sva u_ptcm_sva (
     .hold          (hold),
     .dma_part      (dma_part),
     .axi_pt_req    (axi_pt_req),
-    .axi_pt_addr   (axi_pt_addr),
-    .dma_lost_q    (dma_lost_q),
+    .dma_bank      (axi_pt_addr[1]),
+    .dma_old       (dma_old),
     .rep_pt_req    (rep_pt_req),
     .pt_dma_gnt    (pt_dma_gnt),
     .pt_dma_rsp    (pt_dma_rsp),

@@ -1,6 +1,4 @@
 // Fetch and program TCM against a model of the ISA sequencing and loop rules.
-`timescale 1ns / 1ps
-
 module ldsp_fetch_tb;
 
   localparam int Syllables = 8192;

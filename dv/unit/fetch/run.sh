@@ -6,7 +6,7 @@ root=$(cd "$(dirname "$0")/../../.." && pwd)
 build=$(realpath -m "${1:-build/unit/fetch}")
 mkdir -p "$build"
 cd "$root" || exit 1
-if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 -j 2 \
+if ! verilator --binary --timing --timescale 1ns/1ps --assert -Wno-fatal -Wno-lint -Wno-style -O2 -j 2 \
     --top-module ldsp_fetch_tb -Irtl/include -Idv/models \
     rtl/common/ldsp_secded_enc.v rtl/common/ldsp_secded_dec.v rtl/common/ldsp_sram_1p.v \
     dv/models/RM_IHPSG13_1P_1024x64_c2_bm_bist.v dv/models/RM_IHPSG13_1P_1024x16_c2_bm_bist.v \
