@@ -1,0 +1,83 @@
+// Bound checks for the APB register slave.
+module ldsp_apb_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        psel,
+    input logic        penable,
+    input logic        pwrite,
+    input logic [11:0] paddr,
+    input logic [31:0] pwdata,
+    input logic [31:0] prdata,
+    input logic        pready,
+    input logic        pslverr,
+    input logic        apb_run_req,
+    input logic        apb_halt_req,
+    input logic [ 2:0] apb_elog_clr,
+    input logic [15:0] apb_cnt_clr
+);
+
+  localparam logic [11:0] CTRL = 12'h004;
+
+  wire access = psel & penable;
+
+  // BUS PROTOCOL
+  a_setup_then_access :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable);
+
+  a_enable_needs_select :
+  assert property (@(posedge clk) disable iff (!rst_n) penable |-> psel);
+
+  a_access_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ));
+
+  a_no_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) pready);
+
+  a_error_reads_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    access && !pwrite && pslverr |-> prdata == 32'd0);
+
+  // ONE-CYCLE PULSES
+  a_run_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_run_req |-> $past(
+      access && pwrite && paddr == CTRL && pwdata[0]
+  ) ##1 !apb_run_req);
+
+  a_halt_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_halt_req |-> $past(
+      access && pwrite && paddr == CTRL && pwdata[1]
+  ) ##1 !apb_halt_req);
+
+  a_clear_pulses :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (apb_elog_clr != 3'd0 || apb_cnt_clr != 16'd0) |-> $past(
+      access && pwrite
+  ) ##1 (apb_elog_clr == 3'd0 && apb_cnt_clr == 16'd0));
+
+  a_one_counter_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(apb_cnt_clr));
+
+endmodule
+
+bind ldsp_apb ldsp_apb_sva u_apb_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .psel        (psel),
+    .penable     (penable),
+    .pwrite      (pwrite),
+    .paddr       (paddr),
+    .pwdata      (pwdata),
+    .prdata      (prdata),
+    .pready      (pready),
+    .pslverr     (pslverr),
+    .apb_run_req (apb_run_req),
+    .apb_halt_req(apb_halt_req),
+    .apb_elog_clr(apb_elog_clr),
+    .apb_cnt_clr (apb_cnt_clr)
+);

@@ -1,0 +1,165 @@
+// APB register slave for run control, boot address, error log and counters.
+module ldsp_apb (
+    input                  clk,
+    input                  rst_n,
+    // APB SLAVE
+    input                  psel,
+    input                  penable,
+    input                  pwrite,
+    input      [     11:0] paddr,
+    input      [     31:0] pwdata,
+    output reg [     31:0] prdata,
+    output                 pready,
+    output reg             pslverr,
+    // STATUS SOURCES
+    input      [      7:0] sync_irq,
+    input      [     14:0] cm_pc,
+    input                  cm_halted,
+    input                  cm_fatal,
+    input                  cm_in_entry,
+    input                  ec_err_irq,
+    input      [     31:0] ec_elog_info,
+    input      [     31:0] ec_elog_addr,
+    input      [     31:0] ec_elog_pc,
+    input      [     31:0] ec_trec_info,
+    input      [     31:0] ec_trec_addr,
+    input      [     31:0] ec_trec_pc,
+    input      [10*32-1:0] ec_errcnt,
+    input      [     31:0] ec_cycles,
+    input      [     31:0] ec_bundles,
+    input      [     31:0] ec_macbusy,
+    input      [     31:0] ec_stalls,
+    input      [     31:0] ec_replays,
+    // CONTROL OUTPUTS
+    output reg             apb_run_req,
+    output reg             apb_halt_req,
+    output     [     14:0] apb_boot,
+    output reg [      2:0] apb_elog_clr,
+    output reg [     15:0] apb_cnt_clr
+);
+
+  `include "ldsp_params.vh"
+
+  localparam integer CNT_CYCLES = 10;
+  localparam integer CNT_BUNDLES = 11;
+  localparam integer CNT_MACBUSY = 12;
+  localparam integer CNT_STALLS = 13;
+  localparam integer CNT_REPLAYS = 14;
+
+  wire setup = psel & ~penable;
+  wire write_access = psel & penable & pwrite;
+
+  assign pready = 1'b1;
+
+  // ADDRESS DECODE
+  wire [11:0] errcnt_offset = paddr - LDSP_APB_ERRCNT0;
+  wire is_errcnt = (paddr >= LDSP_APB_ERRCNT0) && (errcnt_offset < 12'd40) && (paddr[1:0] == 2'b00);
+  wire [3:0] errcnt_index = errcnt_offset[5:2];
+
+  // READ MUX
+  reg [31:0] read_data;
+  reg read_ok;
+  reg write_ok;
+  reg [12:0] boot_q;  // boot PC bits 14:2
+
+  always @(*) begin
+    read_data = 32'd0;
+    read_ok   = 1'b1;
+    write_ok  = 1'b0;
+    case (paddr)
+      LDSP_APB_ID: read_data = LDSP_ID_VALUE;
+      LDSP_APB_CTRL: write_ok = 1'b1;
+      LDSP_APB_STATUS: read_data = {28'd0, cm_in_entry, ec_err_irq, cm_fatal, cm_halted};
+      LDSP_APB_BOOT: begin
+        read_data = {17'd0, boot_q, 2'b00};
+        write_ok  = 1'b1;
+      end
+      LDSP_APB_PC: read_data = {17'd0, cm_pc};
+      LDSP_APB_IRQ: read_data = {24'd0, sync_irq};
+      LDSP_APB_ELOG_INFO: read_data = ec_elog_info;
+      LDSP_APB_ELOG_ADDR: read_data = ec_elog_addr;
+      LDSP_APB_ELOG_PC: read_data = ec_elog_pc;
+      LDSP_APB_ELOG_CLR: write_ok = 1'b1;
+      LDSP_APB_TREC_INFO: read_data = ec_trec_info;
+      LDSP_APB_TREC_ADDR: read_data = ec_trec_addr;
+      LDSP_APB_TREC_PC: read_data = ec_trec_pc;
+      LDSP_APB_CYCLES: begin
+        read_data = ec_cycles;
+        write_ok  = 1'b1;
+      end
+      LDSP_APB_BUNDLES: begin
+        read_data = ec_bundles;
+        write_ok  = 1'b1;
+      end
+      LDSP_APB_MACBUSY: begin
+        read_data = ec_macbusy;
+        write_ok  = 1'b1;
+      end
+      LDSP_APB_STALLS: begin
+        read_data = ec_stalls;
+        write_ok  = 1'b1;
+      end
+      LDSP_APB_REPLAYS: begin
+        read_data = ec_replays;
+        write_ok  = 1'b1;
+      end
+      default: begin
+        if (is_errcnt) begin
+          read_data = ec_errcnt[32*errcnt_index+:32];
+          write_ok  = 1'b1;
+        end else begin
+          read_ok = 1'b0;
+        end
+      end
+    endcase
+  end
+
+  // RESPONSE
+  // Read data and the error flag are captured in the setup phase, so both are
+  // registered when the access phase samples them.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prdata  <= 32'd0;
+      pslverr <= 1'b0;
+    end else if (setup) begin
+      prdata  <= (pwrite || !read_ok) ? 32'd0 : read_data;
+      pslverr <= pwrite ? ~write_ok : ~read_ok;
+    end
+  end
+
+  // BOOT REGISTER
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) boot_q <= 13'd0;
+    else if (write_access && paddr == LDSP_APB_BOOT) boot_q <= pwdata[14:2];
+  end
+
+  assign apb_boot = {boot_q, 2'b00};
+
+  // verilator lint_off UNUSEDSIGNAL
+  wire unused_apb = &{1'b0, pwdata[31:15]};  // no register field above bit 14
+  // verilator lint_on UNUSEDSIGNAL
+
+  // CONTROL PULSES
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_run_req  <= 1'b0;
+      apb_halt_req <= 1'b0;
+      apb_elog_clr <= 3'd0;
+      apb_cnt_clr  <= 16'd0;
+    end else begin
+      apb_run_req  <= write_access && (paddr == LDSP_APB_CTRL) && pwdata[0];
+      apb_halt_req <= write_access && (paddr == LDSP_APB_CTRL) && pwdata[1];
+      apb_elog_clr <= (write_access && paddr == LDSP_APB_ELOG_CLR) ? pwdata[2:0] : 3'd0;
+      apb_cnt_clr  <= 16'd0;
+      if (write_access) begin
+        if (is_errcnt) apb_cnt_clr[errcnt_index] <= 1'b1;
+        apb_cnt_clr[CNT_CYCLES]  <= (paddr == LDSP_APB_CYCLES);
+        apb_cnt_clr[CNT_BUNDLES] <= (paddr == LDSP_APB_BUNDLES);
+        apb_cnt_clr[CNT_MACBUSY] <= (paddr == LDSP_APB_MACBUSY);
+        apb_cnt_clr[CNT_STALLS]  <= (paddr == LDSP_APB_STALLS);
+        apb_cnt_clr[CNT_REPLAYS] <= (paddr == LDSP_APB_REPLAYS);
+      end
+    end
+  end
+
+endmodule
