@@ -25,6 +25,7 @@ rtl/vector/ldsp_vmac_mul.v
 rtl/vector/ldsp_vmac_rdo.v
 rtl/vector/ldsp_vperm.v
 rtl/vector/ldsp_vrf.v
+rtl/vector/ldsp_vslot_e1.v
 rtl/mem/ldsp_agu.v
 rtl/mem/ldsp_dbank.v
 rtl/mem/ldsp_dtcm.v
