@@ -219,19 +219,51 @@ module ldsp_dtcm (
   };
 
   // DRAIN POISON
-  // Two partial words of one drain can both be poisoned; the lower bank is reported.
+  // Both partial words of one drain can be poisoned in the same cycle. The
+  // higher bank waits one cycle in a pending slot, and an event is lost only
+  // when two such drains follow back to back.
   wire [ BANKS-1:0] drain_poison = done_v & done_rmw & ~done_dma & done_ue;
-  reg  [BANK_W-1:0] poison_bank;
+  reg  [BANK_W-1:0] low_bank;
+  reg  [BANK_W-1:0] high_bank;
 
   always @* begin
-    poison_bank = {BANK_W{1'b0}};
+    low_bank  = {BANK_W{1'b0}};
+    high_bank = {BANK_W{1'b0}};
     for (i = BANKS - 1; i >= 0; i = i - 1) begin
-      if (drain_poison[i]) poison_bank = i[BANK_W-1:0];
+      if (drain_poison[i]) low_bank = i[BANK_W-1:0];
+    end
+    for (i = 0; i < BANKS; i = i + 1) begin
+      if (drain_poison[i]) high_bank = i[BANK_W-1:0];
     end
   end
 
-  assign dt_poison_ev   = |drain_poison;
-  assign dt_poison_addr = {done_row[poison_bank*ROW_W+:ROW_W], poison_bank, 2'b00};
-  assign dt_poison_syn  = done_syn[poison_bank*CHK_W+:CHK_W];
+  wire any_poison = |drain_poison;
+  wire two_poison = any_poison && high_bank != low_bank;
+  wire [LDSP_DADDR_W-1:0] low_addr = {done_row[low_bank*ROW_W+:ROW_W], low_bank, 2'b00};
+  wire [LDSP_DADDR_W-1:0] high_addr = {done_row[high_bank*ROW_W+:ROW_W], high_bank, 2'b00};
+  wire [CHK_W-1:0] low_syn = done_syn[low_bank*CHK_W+:CHK_W];
+  wire [CHK_W-1:0] high_syn = done_syn[high_bank*CHK_W+:CHK_W];
+  reg pend_v;
+  reg [LDSP_DADDR_W-1:0] pend_addr;
+  reg [CHK_W-1:0] pend_syn;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pend_v <= 1'b0;
+    else pend_v <= pend_v ? any_poison : two_poison;
+  end
+
+  always @(posedge clk) begin
+    if (pend_v) begin
+      pend_addr <= low_addr;
+      pend_syn  <= low_syn;
+    end else begin
+      pend_addr <= high_addr;
+      pend_syn  <= high_syn;
+    end
+  end
+
+  assign dt_poison_ev   = pend_v || any_poison;
+  assign dt_poison_addr = pend_v ? pend_addr : low_addr;
+  assign dt_poison_syn  = pend_v ? pend_syn : low_syn;
 
 endmodule

@@ -895,12 +895,12 @@ module ldsp_lsu_tb;
   always @(posedge clk) begin
     if (rst_n && dt_poison_ev) begin
       poison_events++;
-      if (expect_poison.size() == 0) fail($sformatf("unexpected poison at %h", dt_poison_addr));
-      else begin
-        int a;
-        a = expect_poison.pop_front();
-        if (dt_poison_addr !== 16'(a))
-          fail($sformatf("poison at %h, expected %h", dt_poison_addr, a));
+      // The two partial words of one drain may be reported in either order.
+      begin
+        int found[$];
+        found = expect_poison.find_first_index(a) with (a == int'(dt_poison_addr));
+        if (found.size() == 0) fail($sformatf("unexpected poison at %h", dt_poison_addr));
+        else expect_poison.delete(found[0]);
       end
     end
     if (rst_n && ls_sb_err_ev) begin

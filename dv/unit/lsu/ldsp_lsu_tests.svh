@@ -201,6 +201,21 @@ task automatic test_errors();
   drain_all();
   if (expect_poison.size() != 0) fail("drain poison event missing");
 
+  // both partial words of one vector store poisoned, once inside a row and once across rows
+  inject_poison(32'h5400 >> 2);
+  inject_poison(32'h5420 >> 2);
+  o = make_op(LDSP_LS_VST, 32'h5402, random_data());
+  o.force_commit = 1;
+  push(o);
+  inject_poison(32'h5460 >> 2);
+  inject_poison(32'h5480 >> 2);
+  o = make_op(LDSP_LS_VST, 32'h5462, random_data());
+  o.force_commit = 1;
+  push(o);
+  push(make_op(LDSP_LS_LW, 32'h5480, '0));
+  drain_all();
+  if (expect_poison.size() != 0) fail("drain poison event missing");
+
   // a correctable word under a sub-word store is corrected by the merge
   word = 32'h5300 >> 2;
   inject_flip(word, 36);
