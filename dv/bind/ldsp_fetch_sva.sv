@@ -1,4 +1,3 @@
-// Bound checks for fetch: buffer bounds, capture and the D stage handshake.
 module ldsp_fetch_sva (
     input logic         clk,
     input logic         rst_n,

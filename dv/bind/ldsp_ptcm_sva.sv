@@ -1,4 +1,3 @@
-// Bound checks for the program TCM arbiter and the DMA response pipe.
 module ldsp_ptcm_sva (
     input logic        clk,
     input logic        rst_n,

@@ -1,4 +1,3 @@
-// Fetch and program TCM against a model of the ISA sequencing and loop rules.
 module ldsp_fetch_tb;
 
   localparam int Syllables = 8192;
@@ -161,7 +160,7 @@ module ldsp_fetch_tb;
 
   // HSIAO CODE FOR 64-BIT WORDS
   // Data columns are the 8-bit values of weight 3 in increasing order, then
-  // those of weight 5; check bit i has column 1 << i.
+  // those of weight 5. Check bit i has column 1 << i.
   logic [7:0] column[64];
 
   initial begin
@@ -248,8 +247,6 @@ module ldsp_fetch_tb;
   endtask
 
   // BUNDLE WRITER
-  // Bundles written since the last flush are tracked by word so that only
-  // those words go through the backdoor.
   bit dirty[Words];
 
   task automatic emit(inout int pc, input int length);
@@ -279,7 +276,6 @@ module ldsp_fetch_tb;
   endfunction
 
   // ISA MODEL
-  // One bundle at a time in program order, with the loop rule of both levels.
   int model_pc;
   int model_ls[2];
   int model_le[2];
@@ -476,8 +472,6 @@ module ldsp_fetch_tb;
   end
 
   // DMA AGENT
-  // One beat at a time over program words above ProgramTop and the scratch
-  // words, with single and double flips planted in scratch words.
   int dma_percent = 0;
   typedef struct {
     longint due;
@@ -507,8 +501,8 @@ module ldsp_fetch_tb;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      // Grant: the expected memory contents change here, because later beats
-      // to the same bank wait behind a read-modify-write.
+      // The expected contents change at the grant, because later beats to
+      // the same bank wait behind a read-modify-write.
       if (axi_pt_req && pt_dma_gnt) begin
         dma_beat_t beat;
         int planted;
@@ -603,8 +597,7 @@ module ldsp_fetch_tb;
     hold = 1'b0;
   endtask
 
-  // Runs until the model has issued the given number of bundles. A run that
-  // goes quiet for 200 cycles is a hang.
+  // A run that goes quiet for 200 cycles is a hang.
   task automatic run_bundles(input int count);
     longint goal = issued + count;
     longint quiet = 0;
@@ -633,13 +626,11 @@ module ldsp_fetch_tb;
     return 32'h0200 + region * 32'h0240;
   endfunction
 
-  // Emits count bundles of random length and returns their lengths.
   task automatic emit_random(inout int pc, input int count);
     for (int index = 0; index < count; index++) emit(pc, $urandom_range(1, 4));
   endtask
 
-  // Body lengths of k bundles that start at the given offset and cover the
-  // given number of lines, or a zero sum when the draw misses.
+  // A zero total means no draw covered the wanted number of lines.
   task automatic draw_body(input int bundles, input int offset, input int lines, output int lengths[4],
                            output int total);
     for (int attempt = 0; attempt < 400; attempt++) begin
@@ -712,7 +703,7 @@ module ldsp_fetch_tb;
     base = next_region();
     pc = base;
     emit_random(pc, 3);
-    // Pad so that the body starts at the wanted offset.
+    // pad to the body offset
     while ((((pc >> 2) + setup_length) & 3) != offset) emit(pc, 1);
     setup_pc = pc;
     emit(pc, setup_length);
@@ -756,8 +747,8 @@ module ldsp_fetch_tb;
   endtask
 
   // NESTED LOOPS
-  // Level 1 holds a level 0 loop that is set up on every outer iteration;
-  // the inner end either meets the outer end or lies before it.
+  // Level 1 holds a level 0 loop that is set up on every outer iteration.
+  // The inner end either meets the outer end or lies before it.
   task automatic test_nested();
     for (int trial = 0; trial < 48; trial++) begin
       int base = next_region();

@@ -1,6 +1,4 @@
 #!/usr/bin/env bash
-# Build and run the fetch unit testbench; prints PASS or FAIL.
-# Usage: run.sh BUILD_DIR
 set -u
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 build=$(realpath -m "${1:-build/unit/fetch}")
