@@ -189,6 +189,10 @@ module ldsp_commit (
   localparam integer WordPc = 18;
   localparam [LDSP_PC_W-1:0] PcAlign = ~15'd3;
 
+  // TVEC, AGU, IRQEN and SCRATCH change only through MTC.
+  localparam [NWords-1:0] MtcOnly = (19'd1 << LDSP_CR_TVEC) | (19'd63 << LDSP_CR_AM0) |
+      (19'd1 << LDSP_CR_IRQEN) | (19'd1 << WordScratch);
+
   // MTC WRITE MASKS
   localparam [31:0] MaskStatus = 32'h0000_0003;
   localparam [31:0] MaskPc = 32'h0000_7ffc;
@@ -220,6 +224,7 @@ module ldsp_commit (
   endfunction
 
   // COMMITTED STATE
+  wire [       XLen-1:0] mtc_value = sc_mtc_data_c & mtc_mask(sc_mtc_idx_c);
   reg  [     NWords-1:0] cr_we;
   reg  [NWords*XLen-1:0] cr_wdata;
   wire [NWords*XLen-1:0] cr_rdata;
@@ -228,16 +233,18 @@ module ldsp_commit (
   wire [            6:0] cr_err_syn;
 
   ldsp_ctrl_regs #(
-      .N(NWords)
+      .N       (NWords),
+      .MTC_ONLY(MtcOnly)
   ) u_ctrl_regs (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .cr_we     (cr_we),
-      .cr_wdata  (cr_wdata),
-      .cr_rdata  (cr_rdata),
-      .cr_ce     (cr_ce),
-      .cr_ue     (cr_ue),
-      .cr_err_syn(cr_err_syn)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cr_we      (cr_we),
+      .cr_wdata   (cr_wdata),
+      .cr_mtc_data(mtc_value),
+      .cr_rdata   (cr_rdata),
+      .cr_ce      (cr_ce),
+      .cr_ue      (cr_ue),
+      .cr_err_syn (cr_err_syn)
   );
 
   wire [XLen-1:0] status = cr_rdata[LDSP_CR_STATUS*XLen+:XLen];
@@ -357,7 +364,6 @@ module ldsp_commit (
   // ARCHITECTURAL WRITES
   wire mtc_commit = commit && sc_mtc_c;
   wire [4:0] mtc_target = mtc_word(sc_mtc_idx_c);
-  wire [XLen-1:0] mtc_value = sc_mtc_data_c & mtc_mask(sc_mtc_idx_c);
   wire [4:0] setup_ls = sc_loop_lvl_c ? LDSP_CR_LS1 : LDSP_CR_LS0;
   wire [4:0] setup_le = sc_loop_lvl_c ? LDSP_CR_LE1 : LDSP_CR_LE0;
   wire [4:0] setup_lc = sc_loop_lvl_c ? LDSP_CR_LC1 : LDSP_CR_LC0;

@@ -1,13 +1,15 @@
 // Committed control state kept as SECDED code words and read through decoders.
 module ldsp_ctrl_regs #(
-    parameter integer N = 19
+    parameter integer N = 19,
+    parameter [N-1:0] MTC_ONLY = {N{1'b0}}  // words written only with the MTC value
 ) (
     input wire clk,
     input wire rst_n,
 
     // WRITE
-    input wire [N-1:0] cr_we,
+    input wire [   N-1:0] cr_we,
     input wire [N*32-1:0] cr_wdata,
+    input wire [    31:0] cr_mtc_data,
 
     // READ, CORRECTED
     output wire [N*32-1:0] cr_rdata,
@@ -22,13 +24,27 @@ module ldsp_ctrl_regs #(
   localparam integer R = 7;
   localparam integer CodeW = K + R;
 
-  reg  [CodeW-1:0] cm_creg_mem_q[0:N-1];  // {check, data}, upset hook for the testbench
+  reg [CodeW-1:0] cm_creg_mem_q[0:N-1];  // {check, data}, upset hook for the testbench
 
-  wire [    N-1:0] word_ce;
-  wire [    N-1:0] word_ue;
-  wire [  N*R-1:0] word_syn;
-  wire [  N*K-1:0] next_data;
-  wire [  N*R-1:0] next_check;
+  // One encoder serves every word that only MTC writes. Its output has no
+  // load when MTC_ONLY is empty.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [R-1:0] mtc_check;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ldsp_secded_enc #(
+      .K(K)
+  ) u_mtc_enc (
+      .data_i  (cr_mtc_data),
+      .poison_i(1'b0),
+      .check_o (mtc_check)
+  );
+
+  wire [  N-1:0] word_ce;
+  wire [  N-1:0] word_ue;
+  wire [N*R-1:0] word_syn;
+  wire [N*K-1:0] next_data;
+  wire [N*R-1:0] next_check;
 
   genvar w;
   generate
@@ -49,13 +65,17 @@ module ldsp_ctrl_regs #(
 
       wire [R-1:0] write_check;
 
-      ldsp_secded_enc #(
-          .K(K)
-      ) u_enc (
-          .data_i  (cr_wdata[w*K+:K]),
-          .poison_i(1'b0),
-          .check_o (write_check)
-      );
+      if (MTC_ONLY[w]) begin : g_shared
+        assign write_check = mtc_check;
+      end else begin : g_own
+        ldsp_secded_enc #(
+            .K(K)
+        ) u_enc (
+            .data_i  (cr_wdata[w*K+:K]),
+            .poison_i(1'b0),
+            .check_o (write_check)
+        );
+      end
 
       // A corrected word is written back as decoded.
       assign next_data[w*K+:K]  = cr_we[w] ? cr_wdata[w*K+:K] : cr_rdata[w*K+:K];
