@@ -137,10 +137,10 @@ module ldsp_fetch (
   wire [CountW*2-1:0] succ_count = line1_live ? count_after1 : count_after0;
 
   // F2 CAPTURE
-  // A line read on the hope that decode takes its bundle is dropped when the
-  // buffer is still full, and read again. Capture ignores flushes because the
-  // flushed pointers make the entry dead, and this keeps the R stage redirect and the
-  // aligner compare off the buffer write enables and the TCM enable.
+  // A line read in the hope that decode takes its bundle is dropped when the
+  // buffer is still full, and read again. Flushes do not gate the capture,
+  // because the flushed pointers leave the entry dead, and this keeps the
+  // redirect and the aligner compare off the write and TCM enables.
   wire flush = cm_squash || redirect_r || align_restart;
   wire [2:0] cap_count = line1_live ? 3'd2 : 3'd1;
   wire cap_fit = (occupancy + cap_count) <= Entries;
