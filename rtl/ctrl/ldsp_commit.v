@@ -619,7 +619,8 @@ module ldsp_commit (
     end
   end
 
-  assign cm_ev_pc = iss_pc_c;
+  // A refetch logs the committed PC, because the carried copy may be the one that failed.
+  assign cm_ev_pc = take_refetch ? pc : iss_pc_c;
   assign cm_ev_trap = take_exc && ecc_err;
 
   // CONTROL STATE UPSET EVENT
