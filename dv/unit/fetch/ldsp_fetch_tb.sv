@@ -499,8 +499,19 @@ module ldsp_fetch_tb;
     axi_pt_req <= 1'b1;
   endtask
 
+  int poison_word = -1;  // checked in the cycle after its write
+
   always @(posedge clk) begin
     if (rst_n) begin
+      if (poison_word >= 0) begin
+        logic [71:0] code;
+        code = peek(poison_word);
+        if (code[71:64] != (encode(code[63:0]) ^ 8'h5b)) begin
+          fail($sformatf("word %0d holds check %h, not the poison code", poison_word, code[71:64]));
+        end
+        poison_word = -1;
+      end
+
       // The expected contents change at the grant, because later beats to
       // the same bank wait behind a read-modify-write.
       if (axi_pt_req && pt_dma_gnt) begin
@@ -548,6 +559,7 @@ module ldsp_fetch_tb;
           if (pt_poison_ev) begin
             dma_poisons++;
             if (pt_poison_addr != 15'(beat.word * 8)) fail("poison address");
+            poison_word = beat.word;
           end
         end
       end else if (pt_poison_ev) begin
