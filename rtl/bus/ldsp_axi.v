@@ -129,9 +129,7 @@ module ldsp_axi #(
   wire [ 7:0] wr_wstrb;
   wire        wr_gnt;
   wire        wr_dt_q1;
-  wire        wr_pt_q1;
   wire        wr_dt_q2;
-  wire        wr_pt_q2;
   wire [17:3] wr_word_q2;
 
   ldsp_axi_wr #(
@@ -166,9 +164,7 @@ module ldsp_axi #(
       .dt_dma_ue    (dt_dma_ue),
       .pt_dma_ue    (pt_dma_ue),
       .wr_dt_q1     (wr_dt_q1),
-      .wr_pt_q1     (wr_pt_q1),
       .wr_dt_q2     (wr_dt_q2),
-      .wr_pt_q2     (wr_pt_q2),
       .wr_word_q2   (wr_word_q2)
   );
 
@@ -229,19 +225,19 @@ module ldsp_axi #(
   wire [EVENT_W-1:0] rd_event = dma_event(
       rd_dt_q2, rd_dt_q2 ? dt_dma_ue : pt_dma_ue, rd_word_q2, dt_dma_syn, pt_dma_syn
   );
-  wire [EVENT_W-1:0] wr_event = dma_event(wr_dt_q2, 1'b1, wr_word_q2, dt_dma_syn, pt_dma_syn);
+  wire [EVENT_W-1:0] wr_event = dma_event(1'b1, 1'b1, wr_word_q2, dt_dma_syn, pt_dma_syn);
   wire rd_event_valid = (rd_dt_q2 & (dt_dma_ce | dt_dma_ue)) | (rd_pt_q2 & (pt_dma_ce | pt_dma_ue));
-  wire wr_event_valid = (wr_dt_q2 & dt_dma_ue) | (wr_pt_q2 & pt_dma_ue);
+  wire wr_event_valid = wr_dt_q2 & dt_dma_ue;
 
-  // Read events go out at once. Write events wait in a FIFO, and the write channel
-  // stops issuing while the FIFO could not take every write still in flight.
+  // Read events go out at once. Write events wait in a FIFO, and DTCM writes stop
+  // while the FIFO could not take every one still in flight. A poisoned program
+  // TCM write is logged by the program TCM itself, so it gets no event here.
   wire [EVENT_W-1:0] efifo_head;
   wire efifo_empty;
   wire efifo_full;
   wire [2:0] efifo_count;
   wire efifo_pop = ~rd_event_valid & ~efifo_empty;
-  wire [        3:0] wr_pending = {1'b0, efifo_count} + {3'd0, wr_dt_q1 | wr_pt_q1}
-                                + {3'd0, wr_dt_q2 | wr_pt_q2};
+  wire [3:0] wr_pending = {1'b0, efifo_count} + {3'd0, wr_dt_q1} + {3'd0, wr_dt_q2};
 
   assign wr_room = (wr_pending < EFIFO_DEPTH[3:0]);
 

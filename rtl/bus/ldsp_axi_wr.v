@@ -23,7 +23,7 @@ module ldsp_axi_wr #(
     output                s_axi_bvalid,
     input                 s_axi_bready,
     // PORT REQUEST
-    input                 wr_room,        // error log can take one more write event
+    input                 wr_room,        // error log can take one more DTCM write event
     output                wr_req_dt,
     output                wr_req_pt,
     output     [    15:3] wr_word,
@@ -34,9 +34,7 @@ module ldsp_axi_wr #(
     input                 dt_dma_ue,
     input                 pt_dma_ue,
     output reg            wr_dt_q1,
-    output reg            wr_pt_q1,
     output reg            wr_dt_q2,       // response now on the DTCM port is ours
-    output reg            wr_pt_q2,
     output reg [    17:3] wr_word_q2
 );
 
@@ -132,13 +130,15 @@ module ldsp_axi_wr #(
   wire issue_ok = beat_valid & ~wfifo_empty & b_room;
 
   assign wr_req_dt = issue_ok & hit_dt & wr_room;
-  assign wr_req_pt = issue_ok & hit_pt & wr_room;
+  assign wr_req_pt = issue_ok & hit_pt;
   assign wr_word   = beat_addr[15:3];
   assign wr_wdata  = data_head;
   assign wr_wstrb  = strb_head & lane_mask;
   assign beat_take = issue_ok & (hit_none | wr_gnt);
 
   // RESPONSE PIPELINE
+  reg            pt_q1;
+  reg            wr_pt_q2;
   reg [ID_W-1:0] id_q1;
   reg [ID_W-1:0] id_q2;
   reg [    17:3] word_q1;
@@ -148,8 +148,8 @@ module ldsp_axi_wr #(
       valid_q1 <= 1'b0;
       valid_q2 <= 1'b0;
       wr_dt_q1 <= 1'b0;
-      wr_pt_q1 <= 1'b0;
       wr_dt_q2 <= 1'b0;
+      pt_q1    <= 1'b0;
       wr_pt_q2 <= 1'b0;
       last_q1  <= 1'b0;
       last_q2  <= 1'b0;
@@ -157,9 +157,9 @@ module ldsp_axi_wr #(
       valid_q1 <= beat_take;
       valid_q2 <= valid_q1;
       wr_dt_q1 <= beat_take & hit_dt;
-      wr_pt_q1 <= beat_take & hit_pt;
       wr_dt_q2 <= wr_dt_q1;
-      wr_pt_q2 <= wr_pt_q1;
+      pt_q1    <= beat_take & hit_pt;
+      wr_pt_q2 <= pt_q1;
       last_q1  <= beat_take & beat_last;
       last_q2  <= last_q1;
     end

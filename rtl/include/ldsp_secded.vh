@@ -3,6 +3,9 @@
 
 // Data columns in 8-bit fields, bit 0 first. Weight-3 values come in increasing
 // order, then weight-5 values. Field K holds the poison pattern.
+// The decoder includes this file and also holds an encoder that includes it, so
+// after inlining Verilator sees one copy hiding the other. The copies are equal.
+// verilator lint_off VARHIDDEN
 function [8*(K+1)-1:0] ldsp_secded_columns;
   input integer check_width;
   integer value;
@@ -27,3 +30,4 @@ function [8*(K+1)-1:0] ldsp_secded_columns;
     end
   end
 endfunction
+// verilator lint_on VARHIDDEN

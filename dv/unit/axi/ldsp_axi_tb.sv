@@ -372,7 +372,8 @@ module ldsp_axi_tb;
         if (strobes != 8'hff && error == ERR_UE) begin
           resp = SLVERR;
           cover_slverr_wr++;
-          expect_event(kind, word, ERR_UE);
+          // The program TCM logs its own poisoned writes.
+          if (kind == KIND_DT) expect_event(kind, word, ERR_UE);
         end else begin
           error = ERR_NONE;
         end
