@@ -369,6 +369,7 @@ module ldsp_lsu_tb;
     bit           force_commit;  // commit in spite of a data error
     logic [31:0]  expect_ptr;
     bit           check_ptr;
+    int           par_stage;     // stage whose parity bit is flipped, 1 E1 to 4 C
     int           id;
   } op_t;
 
@@ -530,7 +531,8 @@ module ldsp_lsu_tb;
     logic [15:0] addr;
     logic [ 6:0] syn;
     expect_derr(o, ce, ue, addr, syn);
-    if (op_exc(o)) commit = 0;
+    if (o.par_stage != 0) commit = 0;
+    else if (op_exc(o)) commit = 0;
     else if (o.force_commit) commit = 1;
     else commit = !(ce || ue) && !o.trap;
     squash = !commit || o.squash_after;
@@ -550,7 +552,10 @@ module ldsp_lsu_tb;
     if (ls_addr_exc_c !== exc)
       fail($sformatf("op %0d addr %h: exception %0d, expected %0d", c_op.id, a, ls_addr_exc_c, exc
            ));
-    if (ls_par_err_c) fail($sformatf("op %0d: parity error", c_op.id));
+    if (ls_par_err_c !== (c_op.par_stage != 0))
+      fail($sformatf(
+           "op %0d: parity error %0d, flipped in stage %0d", c_op.id, ls_par_err_c, c_op.par_stage
+           ));
     if (c_op.mode == LDSP_LS_MODE_PM) begin
       if (ls_ptr_we_c !== !exc || (!exc && (ls_ptr_idx_c !== c_op.rb)))
         fail($sformatf("op %0d: pointer write %0d idx %0d", c_op.id, ls_ptr_we_c, ls_ptr_idx_c));
@@ -910,6 +915,30 @@ module ldsp_lsu_tb;
         fail($sformatf(
              "store buffer error at entry %0d, expected %0d", ls_sb_err_idx, sb_event_index));
       if (sb_events > sb_events_expected) fail("store buffer address error without an upset");
+    end
+  end
+
+  // PARITY UPSETS
+  bit par_flipped[int];
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (e1_v && e1_op.par_stage == 1 && !par_flipped.exists(e1_op.id)) begin
+        u_lsu.ls_e1_par_q ^= 1'b1;
+        par_flipped[e1_op.id] = 1;
+      end
+      if (e2_v && e2_op.par_stage == 2 && !par_flipped.exists(e2_op.id)) begin
+        u_lsu.ls_e2_par_q ^= 1'b1;
+        par_flipped[e2_op.id] = 1;
+      end
+      if (e3_v && e3_op.par_stage == 3 && !par_flipped.exists(e3_op.id)) begin
+        u_lsu.ls_e3_par_q ^= 1'b1;
+        par_flipped[e3_op.id] = 1;
+      end
+      if (c_v && c_op.par_stage == 4 && !par_flipped.exists(c_op.id)) begin
+        u_lsu.ls_c_par_q ^= 1'b1;
+        par_flipped[c_op.id] = 1;
+      end
     end
   end
 

@@ -314,6 +314,52 @@ task automatic test_entry_upset();
   bubble_percent = 20;
 endtask
 
+// PARITY UPSETS IN EVERY STAGE
+task automatic test_parity();
+  for (int i = 0; i < 40; i++) begin
+    op_t o;
+    o = random_op(32'h0000, CORE_TOP);
+    o.par_stage = i % 5;
+    push(o);
+  end
+  drain_all();
+endtask
+
+// RANDOM GENERATOR SETTINGS
+task automatic test_agu_random();
+  for (int round = 0; round < 12; round++) begin
+    logic [31:0] base = 32'h4000 + 32'($urandom_range(0, 255)) * 4;
+    logic [31:0] length = 32'($urandom_range(8, 512)) * 4;
+    logic [31:0] p[2];
+    cm_am0 = {24'd0, 4'($urandom_range(0, 15)), 2'd0, LDSP_AGU_CIRC};
+    cm_ab0 = base;
+    cm_al0 = length;
+    cm_am1 = {24'd0, 4'($urandom_range(2, 12)), 2'd0, LDSP_AGU_BITREV};
+    p[0]   = base + 32'($urandom_range(0, length / 4 - 1)) * 4;
+    p[1]   = 32'h6000 + 32'($urandom_range(0, 1023)) * 4;
+    for (int i = 0; i < 30; i++) begin
+      op_t o;
+      int unit = $urandom_range(0, 1);
+      int step = unit ? 4 << $urandom_range(
+          0, 9
+      ) : int'($urandom_range(
+          0, length / 4 - 1
+      )) * 4 * ($urandom_range(
+          0, 1
+      ) ? 1 : -1);
+      o = make_op(i % 3 == 0 ? LDSP_LS_SW : LDSP_LS_LW, p[unit], random_data());
+      o.mode = LDSP_LS_MODE_PM;
+      o.base = p[unit];
+      o.low = {1'(unit), 12'(step)};
+      push(o);
+      p[unit] = ref_ptr(p[unit], o.low);
+    end
+    drain_all();
+  end
+  cm_am0 = 0;
+  cm_am1 = 0;
+endtask
+
 task automatic run_tests();
   test_vector_offsets();
   test_scalar_sizes();
@@ -321,8 +367,10 @@ task automatic run_tests();
   test_fill();
   test_exceptions();
   test_agu();
+  test_agu_random();
   test_errors();
   test_entry_upset();
+  test_parity();
   dma_enable   = 1;
   upset_enable = 1;
   test_random(3000);
