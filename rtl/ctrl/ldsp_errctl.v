@@ -93,6 +93,7 @@ module ldsp_errctl (
   localparam integer RecW = RecTrap + 1;
 
   localparam integer NSources = 7;
+  localparam integer SrcCommit = 0;  // the only source of precise traps
 
   // CLEAR BITS
   localparam integer ClrElog = 0;
@@ -217,7 +218,7 @@ module ldsp_errctl (
       end else if (trap_event) begin
         trec_valid_q    <= 1'b1;
         trec_overflow_q <= 1'b0;
-        trec_q          <= event_record[RecW-1:0];
+        trec_q          <= event_record[SrcCommit*RecW+:RecW];
       end else if (apb_elog_clr[ClrTrec]) begin
         trec_valid_q    <= 1'b0;
         trec_overflow_q <= 1'b0;
