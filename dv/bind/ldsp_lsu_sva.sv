@@ -14,13 +14,13 @@ module ldsp_lsu_sva (
     input logic        ls_drn_req,
     input logic [15:0] ls_drn_bank,
     input logic        dt_drn_gnt,
-    input logic        sb_full,
-    input logic        sb_drained,
-    input logic [ 3:0] sb_tail,
-    input logic [ 3:0] sb_commit,
-    input logic [ 3:0] sb_head,
-    input logic [ 7:0] sb_valid,
-    input logic [ 7:0] sb_committed
+    input logic        stbuf_full,
+    input logic        stbuf_drained,
+    input logic [ 3:0] stbuf_tail,
+    input logic [ 3:0] stbuf_commit,
+    input logic [ 3:0] stbuf_head,
+    input logic [ 7:0] stbuf_valid,
+    input logic [ 7:0] stbuf_committed
 );
 
   localparam int ENTRIES = 8;
@@ -36,37 +36,39 @@ module ldsp_lsu_sva (
     return 1;
   endfunction
 
-  wire [3:0] occupancy = sb_tail - sb_head;
+  wire [3:0] occupancy = stbuf_tail - stbuf_head;
 
   // NO OVERFLOW
   a_alloc_not_full :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_e1 |-> !sb_full);
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_e1 |-> !stbuf_full);
 
   a_occupancy_bound :
   assert property (@(posedge clk) disable iff (!rst_n) occupancy <= ENTRIES);
 
   a_valid_matches_pointers :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(sb_valid) == occupancy);
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(stbuf_valid) == occupancy);
 
   // IN-ORDER COMMIT AND DRAIN
   a_commit_marks_valid_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ls_st_commit |-> sb_valid[sb_commit[2:0]] && !sb_committed[sb_commit[2:0]]);
+    ls_st_commit |-> stbuf_valid[stbuf_commit[2:0]] && !stbuf_committed[stbuf_commit[2:0]]);
 
   a_committed_from_head :
-  assert property (@(posedge clk) disable iff (!rst_n) committed_run(sb_committed, sb_head));
+  assert property (@(posedge clk) disable iff (!rst_n) committed_run(stbuf_committed, stbuf_head));
 
   a_drain_only_committed_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ls_drn_req |-> sb_valid[sb_head[2:0]] && sb_committed[sb_head[2:0]]);
+    ls_drn_req |-> stbuf_valid[stbuf_head[2:0]] && stbuf_committed[stbuf_head[2:0]]);
 
   a_drain_advances_head :
-  assert property (@(posedge clk) disable iff (!rst_n) sb_drained |=> sb_head == $past(
-      sb_head
+  assert property (@(posedge clk) disable iff (!rst_n) stbuf_drained |=> stbuf_head == $past(
+      stbuf_head
   ) + 4'd1);
 
   a_head_moves_only_on_drain :
-  assert property (@(posedge clk) disable iff (!rst_n) !sb_drained |=> sb_head == $past(sb_head));
+  assert property (@(posedge clk) disable iff (!rst_n) !stbuf_drained |=> stbuf_head == $past(
+      stbuf_head
+  ));
 
   a_drain_request_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -106,11 +108,11 @@ bind ldsp_lsu ldsp_lsu_sva u_lsu_sva (
     .ls_drn_req      (ls_drn_req),
     .ls_drn_bank     (ls_drn_bank),
     .dt_drn_gnt      (dt_drn_gnt),
-    .sb_full         (sb_full),
-    .sb_drained      (u_stbuf.drained),
-    .sb_tail         (u_stbuf.tail_ptr),
-    .sb_commit       (u_stbuf.commit_ptr),
-    .sb_head         (u_stbuf.head_ptr),
-    .sb_valid        (u_stbuf.valid),
-    .sb_committed    (u_stbuf.committed)
+    .stbuf_full      (stbuf_full),
+    .stbuf_drained   (u_stbuf.drained),
+    .stbuf_tail      (u_stbuf.tail_ptr),
+    .stbuf_commit    (u_stbuf.commit_ptr),
+    .stbuf_head      (u_stbuf.head_ptr),
+    .stbuf_valid     (u_stbuf.valid),
+    .stbuf_committed (u_stbuf.committed)
 );

@@ -49,17 +49,17 @@ module ldsp_agu (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [LDSP_XLEN-1:0] control = unit ? cm_am1 : cm_am0;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [LDSP_XLEN-1:0] buf_base = unit ? cm_ab1 : cm_ab0;
-  wire [LDSP_XLEN-1:0] buf_length = unit ? cm_al1 : cm_al0;
+  wire [LDSP_XLEN-1:0] circ_base = unit ? cm_ab1 : cm_ab0;
+  wire [LDSP_XLEN-1:0] circ_length = unit ? cm_al1 : cm_al0;
   wire [LDSP_XLEN-1:0] increment = {{(LDSP_XLEN - 12) {imm_i[LDSP_LS_INC_HI]}}, imm_i[11:0]};
 
   // LINEAR AND CIRCULAR
   wire [LDSP_XLEN-1:0] linear = base_i + increment;
-  wire [LDSP_XLEN:0] buf_end = {1'b0, buf_base} + {1'b0, buf_length};
-  wire above = {1'b0, linear} >= buf_end;
-  wire below = linear < buf_base;
-  wire [LDSP_XLEN-1:0] circular = above ? linear - buf_length :
-                                  below ? linear + buf_length : linear;
+  wire [LDSP_XLEN:0] circ_end = {1'b0, circ_base} + {1'b0, circ_length};
+  wire above = {1'b0, linear} >= circ_end;
+  wire below = linear < circ_base;
+  wire [LDSP_XLEN-1:0] circular = above ? linear - circ_length :
+                                  below ? linear + circ_length : linear;
 
   // BIT-REVERSED
   wire [3:0] rev_width = control[7:4];

@@ -35,51 +35,51 @@ module ldsp_dbank (
   localparam integer CHK_MACRO_W = 8;
 
   // READ STAGE
-  reg s1_v;
-  reg s1_rmw;
-  reg s1_dma;
-  reg [ROW_W-1:0] s1_row;
-  reg [CODE_W-1:0] s1_code;
-  reg [3:0] s1_bmask;
+  reg issued_v;
+  reg issued_rmw;
+  reg issued_dma;
+  reg [ROW_W-1:0] issued_row;
+  reg [CODE_W-1:0] issued_code;
+  reg [3:0] issued_bmask;
 
   // CAPTURE STAGE
-  reg s2_v;
-  reg s2_rmw;
-  reg s2_dma;
-  reg [ROW_W-1:0] s2_row;
-  reg [CODE_W-1:0] s2_code;
-  reg [3:0] s2_bmask;
-  reg [CODE_W-1:0] s2_raw;
+  reg captured_v;
+  reg captured_rmw;
+  reg captured_dma;
+  reg [ROW_W-1:0] captured_row;
+  reg [CODE_W-1:0] captured_code;
+  reg [3:0] captured_bmask;
+  reg [CODE_W-1:0] captured_raw;
 
   wire [CODE_W-1:0] sram_rdata;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_v   <= 1'b0;
-      s1_rmw <= 1'b0;
-      s2_v   <= 1'b0;
-      s2_rmw <= 1'b0;
+      issued_v <= 1'b0;
+      issued_rmw <= 1'b0;
+      captured_v <= 1'b0;
+      captured_rmw <= 1'b0;
     end else begin
-      s1_v   <= op_keep_i || op_rmw_i;
-      s1_rmw <= op_rmw_i;
-      s2_v   <= s1_v;
-      s2_rmw <= s1_rmw;
+      issued_v <= op_keep_i || op_rmw_i;
+      issued_rmw <= op_rmw_i;
+      captured_v <= issued_v;
+      captured_rmw <= issued_rmw;
     end
   end
 
   always @(posedge clk) begin
     if (op_keep_i || op_rmw_i) begin
-      s1_dma   <= op_dma_i;
-      s1_row   <= op_row_i;
-      s1_code  <= op_code_i;
-      s1_bmask <= op_bmask_i;
+      issued_dma   <= op_dma_i;
+      issued_row   <= op_row_i;
+      issued_code  <= op_code_i;
+      issued_bmask <= op_bmask_i;
     end
-    if (s1_v) begin
-      s2_dma   <= s1_dma;
-      s2_row   <= s1_row;
-      s2_code  <= s1_code;
-      s2_bmask <= s1_bmask;
-      s2_raw   <= sram_rdata;
+    if (issued_v) begin
+      captured_dma   <= issued_dma;
+      captured_row   <= issued_row;
+      captured_code  <= issued_code;
+      captured_bmask <= issued_bmask;
+      captured_raw   <= sram_rdata;
     end
   end
 
@@ -100,8 +100,8 @@ module ldsp_dbank (
   ldsp_secded_dec #(
       .K(WORD_W)
   ) u_old_dec (
-      .data_i (s2_raw[WORD_W-1:0]),
-      .check_i(s2_raw[CODE_W-1:WORD_W]),
+      .data_i (captured_raw[WORD_W-1:0]),
+      .check_i(captured_raw[CODE_W-1:WORD_W]),
       .syn_o  (old_syn),
       .ce_o   (old_ce),
       .ue_o   (old_ue),
@@ -114,8 +114,8 @@ module ldsp_dbank (
   ldsp_secded_dec #(
       .K(WORD_W)
   ) u_new_dec (
-      .data_i (s2_code[WORD_W-1:0]),
-      .check_i(s2_code[CODE_W-1:WORD_W]),
+      .data_i (captured_code[WORD_W-1:0]),
+      .check_i(captured_code[CODE_W-1:WORD_W]),
       .syn_o  (new_syn),
       .ce_o   (new_ce),
       .ue_o   (new_ue),
@@ -124,10 +124,10 @@ module ldsp_dbank (
   );
 
   wire [WORD_W-1:0] byte_mask = {
-    {8{s2_bmask[3]}}, {8{s2_bmask[2]}}, {8{s2_bmask[1]}}, {8{s2_bmask[0]}}
+    {8{captured_bmask[3]}}, {8{captured_bmask[2]}}, {8{captured_bmask[1]}}, {8{captured_bmask[0]}}
   };
   wire [WORD_W-1:0] merged = (new_data & byte_mask) | (old_data & ~byte_mask);
-  wire poison = old_ue || (s2_rmw && new_ue);
+  wire poison = old_ue || (captured_rmw && new_ue);
   wire [CHK_W-1:0] merged_check;
 
   ldsp_secded_enc #(
@@ -139,10 +139,10 @@ module ldsp_dbank (
   );
 
   // SRAM PORT
-  wire rmw_write = s2_v && s2_rmw;
+  wire rmw_write = captured_v && captured_rmw;
   wire sram_en = rmw_write || op_read_i || op_write_i || op_rmw_i;
   wire sram_we = rmw_write || op_write_i;
-  wire [ROW_W-1:0] sram_row = rmw_write ? s2_row : op_row_i;
+  wire [ROW_W-1:0] sram_row = rmw_write ? captured_row : op_row_i;
   wire [CODE_W-1:0] sram_wdata = rmw_write ? {merged_check, merged} : op_code_i;
   // Bit 7 of the check macro is written zero and never read.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -179,11 +179,11 @@ module ldsp_dbank (
 
   // OUTPUTS
   assign rdata_o = sram_rdata;
-  assign hold_o = s1_rmw || s2_rmw;
-  assign done_v_o = s2_v;
-  assign done_rmw_o = s2_rmw;
-  assign done_dma_o = s2_dma;
-  assign done_row_o = s2_row;
+  assign hold_o = issued_rmw || captured_rmw;
+  assign done_v_o = captured_v;
+  assign done_rmw_o = captured_rmw;
+  assign done_dma_o = captured_dma;
+  assign done_row_o = captured_row;
   assign done_data_o = old_data;
   assign done_ce_o = old_ce;
   assign done_ue_o = poison;

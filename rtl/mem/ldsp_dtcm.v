@@ -182,37 +182,37 @@ module ldsp_dtcm (
   endgenerate
 
   // DMA RESPONSE
-  reg dma_v1;
-  reg dma_v2;
-  reg [PAIR_W-1:0] dma_pair1;
-  reg [PAIR_W-1:0] dma_pair2;
+  reg dma_sent_v;
+  reg dma_due_v;
+  reg [PAIR_W-1:0] dma_sent_pair;
+  reg [PAIR_W-1:0] dma_due_pair;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dma_v1 <= 1'b0;
-      dma_v2 <= 1'b0;
+      dma_sent_v <= 1'b0;
+      dma_due_v  <= 1'b0;
     end else begin
-      dma_v1 <= dt_dma_gnt;
-      dma_v2 <= dma_v1;
+      dma_sent_v <= dt_dma_gnt;
+      dma_due_v  <= dma_sent_v;
     end
   end
 
   always @(posedge clk) begin
-    if (dt_dma_gnt) dma_pair1 <= dma_pair;
-    if (dma_v1) dma_pair2 <= dma_pair1;
+    if (dt_dma_gnt) dma_sent_pair <= dma_pair;
+    if (dma_sent_v) dma_due_pair <= dma_sent_pair;
   end
 
   // Only words read or merged for this beat report errors.
   wire [BANKS-1:0] dma_done = done_v & done_dma;
-  wire [1:0] pair_done = dma_done[{dma_pair2, 1'b0}+:2];
-  wire [1:0] pair_ce = done_ce[{dma_pair2, 1'b0}+:2] & pair_done;
-  wire [1:0] pair_ue = done_ue[{dma_pair2, 1'b0}+:2] & pair_done;
-  wire [2*CHK_W-1:0] pair_syn = done_syn[{dma_pair2, 1'b0}*CHK_W+:2*CHK_W];
+  wire [1:0] pair_done = dma_done[{dma_due_pair, 1'b0}+:2];
+  wire [1:0] pair_ce = done_ce[{dma_due_pair, 1'b0}+:2] & pair_done;
+  wire [1:0] pair_ue = done_ue[{dma_due_pair, 1'b0}+:2] & pair_done;
+  wire [2*CHK_W-1:0] pair_syn = done_syn[{dma_due_pair, 1'b0}*CHK_W+:2*CHK_W];
 
-  assign dt_dma_rsp = dma_v2;
-  assign dt_dma_rdata = done_data[{dma_pair2, 1'b0}*WORD_W+:2*WORD_W];
-  assign dt_dma_ce = dma_v2 && |pair_ce;
-  assign dt_dma_ue = dma_v2 && |pair_ue;
+  assign dt_dma_rsp = dma_due_v;
+  assign dt_dma_rdata = done_data[{dma_due_pair, 1'b0}*WORD_W+:2*WORD_W];
+  assign dt_dma_ce = dma_due_v && |pair_ce;
+  assign dt_dma_ue = dma_due_v && |pair_ue;
   assign dt_dma_syn = {
     pair_done[1] ? pair_syn[CHK_W+:CHK_W] : {CHK_W{1'b0}},
     pair_done[0] ? pair_syn[0+:CHK_W] : {CHK_W{1'b0}}
@@ -243,27 +243,27 @@ module ldsp_dtcm (
   wire [LDSP_DADDR_W-1:0] high_addr = {done_row[high_bank*ROW_W+:ROW_W], high_bank, 2'b00};
   wire [CHK_W-1:0] low_syn = done_syn[low_bank*CHK_W+:CHK_W];
   wire [CHK_W-1:0] high_syn = done_syn[high_bank*CHK_W+:CHK_W];
-  reg pend_v;
-  reg [LDSP_DADDR_W-1:0] pend_addr;
-  reg [CHK_W-1:0] pend_syn;
+  reg pending_v;
+  reg [LDSP_DADDR_W-1:0] pending_addr;
+  reg [CHK_W-1:0] pending_syn;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) pend_v <= 1'b0;
-    else pend_v <= pend_v ? any_poison : two_poison;
+    if (!rst_n) pending_v <= 1'b0;
+    else pending_v <= pending_v ? any_poison : two_poison;
   end
 
   always @(posedge clk) begin
-    if (pend_v) begin
-      pend_addr <= low_addr;
-      pend_syn  <= low_syn;
+    if (pending_v) begin
+      pending_addr <= low_addr;
+      pending_syn  <= low_syn;
     end else begin
-      pend_addr <= high_addr;
-      pend_syn  <= high_syn;
+      pending_addr <= high_addr;
+      pending_syn  <= high_syn;
     end
   end
 
-  assign dt_poison_ev   = pend_v || any_poison;
-  assign dt_poison_addr = pend_v ? pend_addr : low_addr;
-  assign dt_poison_syn  = pend_v ? pend_syn : low_syn;
+  assign dt_poison_ev   = pending_v || any_poison;
+  assign dt_poison_addr = pending_v ? pending_addr : low_addr;
+  assign dt_poison_syn  = pending_v ? pending_syn : low_syn;
 
 endmodule

@@ -195,7 +195,8 @@ module ldsp_lsu (
       .ptr_o  (agu_ptr)
   );
 
-  // Address and pointer are taken from the operands only in the first E1 cycle.
+  // The address and pointer come from the operands in the first E1 cycle only,
+  // so the bank set cannot change while the access holds.
   wire [XLEN-1:0] addr_e1 = ls_first_e1 ? agu_addr : ls_addr_held_e1;
   wire [XLEN-1:0] ptr_e1 = ls_first_e1 ? agu_ptr : ls_ptr_held_e1;
 
@@ -284,20 +285,23 @@ module ldsp_lsu (
   endgenerate
 
   // HOLD AND BANK REQUEST
-  wire sb_full;
-  wire sb_overlap;
+  wire stbuf_full;
+  wire stbuf_overlap;
   wire needs_read_e1 = go_e1 && (load_e1 || partial_e1);
-  wire overlap_block_e1 = needs_read_e1 && sb_overlap;
-  wire full_block_e1 = go_e1 && store_e1 && sb_full;
+  wire overlap_block_e1 = needs_read_e1 && stbuf_overlap;
+  wire full_block_e1 = go_e1 && store_e1 && stbuf_full;
   wire blocked_e1 = overlap_block_e1 || full_block_e1;
 
   assign ls_core_req_e1 = needs_read_e1 && !blocked_e1;
   assign ls_core_bank_e1 = read_e1;
   assign ls_hold_e1 = blocked_e1 || (ls_core_req_e1 && !dt_core_gnt_e1);
 
+  // Banks below the first one wrap into the next row.
+  wire [ROW_W-1:0] next_row_e1 = row_e1 + 1'b1;
+
   generate
     for (g = 0; g < BANKS; g = g + 1) begin : g_row
-      assign ls_core_row_e1[g*ROW_W+:ROW_W] = g < bank_e1 ? row_e1 + 1'b1 : row_e1;
+      assign ls_core_row_e1[g*ROW_W+:ROW_W] = g < bank_e1 ? next_row_e1 : row_e1;
     end
   endgenerate
 
@@ -314,10 +318,10 @@ module ldsp_lsu (
       .alloc_first_i(first_mask_e1),
       .alloc_last_i (last_mask_e1),
       .alloc_code_i (code_e1),
-      .full_o       (sb_full),
+      .full_o       (stbuf_full),
       .check_word_i (word_e1),
       .check_count_i(count_e1),
-      .overlap_o    (sb_overlap),
+      .overlap_o    (stbuf_overlap),
       .commit_i     (ls_st_commit),
       .squash_i     (cm_squash),
       .ls_drn_req   (ls_drn_req),

@@ -187,6 +187,7 @@ module ldsp_stbuf (
   wire [3:0] head_last = head_meta[M_LAST_LO+:4];
   wire [LDSP_DBANK_IDX_W-1:0] head_bank = head_word[LDSP_DBANK_IDX_W-1:0];
   wire [LDSP_DROW_W-1:0] head_row = head_word[WORD_ADDR_W-1:LDSP_DBANK_IDX_W];
+  wire [LDSP_DROW_W-1:0] head_next_row = head_row + 1'b1;
   wire head_ready = valid[head_index] && committed[head_index];
 
   // An entry whose address cannot be corrected is dropped without a write.
@@ -218,7 +219,7 @@ module ldsp_stbuf (
       end
 
       assign ls_drn_bank[g] = in_span;
-      assign ls_drn_row[g*LDSP_DROW_W+:LDSP_DROW_W] = g < head_bank ? head_row + 1'b1 : head_row;
+      assign ls_drn_row[g*LDSP_DROW_W+:LDSP_DROW_W] = g < head_bank ? head_next_row : head_row;
       assign ls_drn_code[g*CODE_W+:CODE_W] = code;
       assign ls_drn_part[g] = in_span && bmask != 4'hf;
       assign ls_drn_bmask[g*4+:4] = bmask;

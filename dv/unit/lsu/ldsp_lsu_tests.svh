@@ -309,7 +309,7 @@ task automatic test_entry_upset();
   sb_events_expected++;
   sb_event_index = index;
   #1;
-  if (!u_lsu.sb_overlap) fail("damaged entry does not overlap every access");
+  if (!u_lsu.stbuf_overlap) fail("damaged entry does not overlap every access");
   drain_all();
   bubble_percent = 20;
 endtask
