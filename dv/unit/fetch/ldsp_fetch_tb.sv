@@ -578,9 +578,16 @@ module ldsp_fetch_tb;
 
   // SCENARIO CONTROL
   int squash_percent = 0;
+  int squashes = 0;
 
-  task automatic squash_to(input int pc);
+  // Without a PC the squash restarts at the model PC of the squash cycle. A
+  // new level 0 count, when given, replaces the model count there.
+  task automatic squash_to(input int restart = -1, input int new_count0 = -1);
+    int pc;
     @(negedge clk);
+    pc = (restart < 0) ? model_pc : restart;
+    squashes++;
+    if (new_count0 >= 0 && model_lc[0] != 0) model_lc[0] = new_count0;
     cm_restart_pc = 15'(pc);
     cm_ls0 = 15'(model_ls[0]);
     cm_le0 = 15'(model_le[0]);
@@ -624,7 +631,7 @@ module ldsp_fetch_tb;
         break;
       end
       if (squash_percent != 0 && $urandom_range(0, 999) < squash_percent) begin
-        squash_to(model_pc);
+        squash_to();
       end
     end
     hold = 1'b1;
@@ -858,6 +865,39 @@ module ldsp_fetch_tb;
     end
   endtask
 
+  // SQUASH SWEEP
+  // A squash with reload at every cycle of a nested loop run, half of them
+  // with a new inner count, and zero overhead again right after each one.
+  task automatic test_squash_sweep();
+    for (int delay = 1; delay <= 48; delay++) begin
+      int base = next_region();
+      int pc = base;
+      int outer_setup, outer_start, inner_setup, inner_start, inner_end, outer_end;
+      act_every.delete();
+      act_visit.delete();
+      emit_random(pc, 2);
+      outer_setup = pc;
+      emit(pc, 2);
+      outer_start = pc;
+      emit(pc, 3);
+      inner_setup = pc;
+      emit(pc, 1);
+      inner_start = pc;
+      emit(pc, 4);
+      emit(pc, 3);
+      inner_end = pc;
+      emit(pc, 2);
+      outer_end = pc;
+      emit_random(pc, 8);
+      act_every[outer_setup] = loop_of(1, (outer_end - outer_start) >> 2, 2);
+      act_every[inner_setup] = loop_of(0, (inner_end - inner_start) >> 2, 3);
+      start_at(base);
+      repeat (delay) @(negedge clk);
+      squash_to(-1, (delay % 2 == 0) ? $urandom_range(1, 3) : -1);
+      run_bundles(12);
+    end
+  endtask
+
   // STRADDLED LOOP END
   // The loop end falls inside the last body bundle, so the loop never closes
   // while fetch, which sees only lines, still predicts the loop-back.
@@ -972,6 +1012,8 @@ module ldsp_fetch_tb;
     $display("nested loops done: errors %0d", errors);
     test_body_transfers();
     $display("body transfers done: %0d redirects timed, errors %0d", redirects_timed, errors);
+    test_squash_sweep();
+    $display("squash sweep done: errors %0d", errors);
     test_wrap();
     $display("wrap at the top done: errors %0d", errors);
     test_straddle();
@@ -982,8 +1024,8 @@ module ldsp_fetch_tb;
 
     $display("%0d bundles issued, %0d timed, %0d redirects timed", issued, timed_bundles,
              redirects_timed);
-    $display("aligner restarts %0d, dropped lines %0d, fetch reads refused %0d, redirects refused %0d, two-line loop reads %0d",
-             restarts, drops, fetch_denied, redirect_denied, pair_reads);
+    $display("aligner restarts %0d, dropped lines %0d, fetch reads refused %0d, redirects refused %0d, two-line loop reads %0d, squashes %0d",
+             restarts, drops, fetch_denied, redirect_denied, pair_reads, squashes);
     if (errors == 0 && issued > 0) $display("PASS");
     else $display("FAIL (%0d errors)", errors);
     $finish;
