@@ -43,6 +43,7 @@ package ldsp_iss_pkg;
   bit iss_halted;
   bit iss_fatal;
   bit iss_in_trap;
+  int iss_loop_age;  // bundles committed since LS, LE or LC last changed
   logic [7:0] iss_irq_lines;  // synchronized lines, driven by the checker
 
   // INJECTED UPSETS, flip masks over whole code words
@@ -61,6 +62,17 @@ package ldsp_iss_pkg;
   logic [31:0] iss_trec_pc;
   logic [31:0] iss_errcnt[LDSP_NARRAYS];
   bit iss_errirq;
+
+  // CHECK STATUS, shared by the commit checker and the testbench
+  bit iss_check_on;
+  int iss_check_errors;
+  string iss_check_message;
+  int iss_commits;
+  int iss_traps;
+  int iss_irqs;
+  int iss_refetches;
+  longint iss_commit_cycle[$];  // cycle of every committed bundle, in order
+  logic [14:0] iss_commit_pc[$];
 
   // SECDED COLUMNS
   function automatic int popcount8(int value);
@@ -250,6 +262,7 @@ package ldsp_iss_pkg;
     iss_halted = 1;
     iss_fatal = 0;
     iss_in_trap = 0;
+    iss_loop_age = 3;
     iss_irq_lines = '0;
   endfunction
 
@@ -410,16 +423,20 @@ package ldsp_iss_pkg;
     logic [7:0]  syndrome;
   } read_error_t;
 
-  // First error of a bundle wins, so a later read only records when nothing is held yet.
+  // The first error of a bundle is kept, except that an uncorrectable operand or data read
+  // replaces a correctable one of the same source.
   function automatic void note_error(inout read_error_t e, input int k, logic [71:0] mask,
                                      logic [3:0] array, logic [2:0] source, logic [1:0] slot,
                                      int addr);
     logic [7:0] syn;
-    if (e.hit || mask == 0) return;
+    bit ue;
+    if (mask == 0) return;
     syn = flip_syndrome(k, mask);
+    ue = !syndrome_correctable(k, syn);
     if (syn == 0) return;
+    if (e.hit && !(ue && !e.ue && source == e.source && source != LDSP_SRC_FETCH)) return;
     e.hit = 1;
-    e.ue = !syndrome_correctable(k, syn);
+    e.ue = ue;
     e.array = array;
     e.source = source;
     e.slot = slot;
@@ -450,6 +467,16 @@ package ldsp_iss_pkg;
     for (int w = int'(addr) >> 2; w <= (int'(addr) + bytes - 1) >> 2; w++)
     note_error(e, 32, {33'h0, iss_dword_flip[w]}, LDSP_ARR_DTCM, LDSP_SRC_LOAD, LDSP_SLOT_LS,
                w * 4);
+  endfunction
+
+  // A sub-word store reads the words it only partly covers.
+  function automatic void note_partial_words(inout read_error_t e, input logic [15:0] addr,
+                                             int bytes);
+    int first = int'(addr) >> 2;
+    int last = (int'(addr) + bytes - 1) >> 2;
+    if (addr[1:0] != 0) note_data_read(e, 16'(first * 4), 1);
+    if (((int'(addr) + bytes) & 3) != 0 && (last != first || addr[1:0] == 0))
+      note_data_read(e, 16'(last * 4), 1);
   endfunction
 
   // SCALAR ALU
@@ -912,7 +939,8 @@ package ldsp_iss_pkg;
         end
         LDSP_SB_MFC: begin
           sb_res = creg_value(int'(sb[12:8]));
-          sb_dc = sb[12:8] == LDSP_CR_CYCLE || sb[12:8] == LDSP_CR_IRQPEND;
+          sb_dc = sb[12:8] == LDSP_CR_CYCLE || sb[12:8] == LDSP_CR_IRQPEND ||
+              (sb[12:8] >= LDSP_CR_LS0 && sb[12:8] <= LDSP_CR_LC1 && iss_loop_age < 3);
           sb_we = 1;
         end
         LDSP_SB_MTC: begin
@@ -968,6 +996,8 @@ package ldsp_iss_pkg;
     // EXCEPTIONS
     if (!err.hit && !illegal && !addr_exc && ls_op != 0 && is_load)
       note_data_read(err, addr[15:0], size);
+    if (!err.hit && !illegal && !addr_exc && ls_op != 0 && is_store)
+      note_partial_words(err, addr[15:0], size);
     if (err.hit) begin
       log_event(log_info(err.ue, err.array, err.source, err.slot, err.syndrome), err.addr, iss_pc, 1);
       r.ecc = 1;
@@ -990,11 +1020,15 @@ package ldsp_iss_pkg;
     // NEXT PC AND LOOPS
     r.commit = 1;
     next_pc = end_pc;
+    iss_loop_age++;
     if (taken) begin
       next_pc = target;
+    end else if (rft) begin
+      next_pc = {iss_creg[LDSP_CR_EPC][14:2], 2'b00};
     end else if (loop_set) begin
       next_pc = (loop_cnt == 0) ? loop_le : loop_ls;
     end else if (end_pc == iss_creg[LDSP_CR_LE0][14:0] && iss_creg[LDSP_CR_LC0] != 0) begin
+      iss_loop_age = 0;
       if (iss_creg[LDSP_CR_LC0] > 1) begin
         next_pc = iss_creg[LDSP_CR_LS0][14:0];
         iss_creg[LDSP_CR_LC0]--;
@@ -1006,18 +1040,17 @@ package ldsp_iss_pkg;
         end
       end
     end else if (end_pc == iss_creg[LDSP_CR_LE1][14:0] && iss_creg[LDSP_CR_LC1] != 0) begin
+      iss_loop_age = 0;
       if (iss_creg[LDSP_CR_LC1] > 1) next_pc = iss_creg[LDSP_CR_LS1][14:0];
       iss_creg[LDSP_CR_LC1]--;
     end
     if (loop_set) begin
+      iss_loop_age = 0;
       iss_creg[loop_lvl ? LDSP_CR_LS1 : LDSP_CR_LS0] = {17'h0, loop_ls};
       iss_creg[loop_lvl ? LDSP_CR_LE1 : LDSP_CR_LE0] = {17'h0, loop_le};
       iss_creg[loop_lvl ? LDSP_CR_LC1 : LDSP_CR_LC0] = loop_cnt;
     end
-    if (rft) begin
-      next_pc = {iss_creg[LDSP_CR_EPC][14:2], 2'b00};
-      iss_creg[LDSP_CR_STATUS][LDSP_ST_IE] = iss_creg[LDSP_CR_STATUS][LDSP_ST_PIE];
-    end
+    if (rft) iss_creg[LDSP_CR_STATUS][LDSP_ST_IE] = iss_creg[LDSP_CR_STATUS][LDSP_ST_PIE];
 
     // RESULTS
     if (sb_we) begin

@@ -1,0 +1,21 @@
+--timescale 1ns/100fs
++incdir+rtl/include
++incdir+dv/tb
++incdir+dv/tests
++incdir+dv/models
+-y dv/models
+dv/model/ldsp_iss.sv
+dv/bfm/ldsp_apb_bfm.sv
+dv/bfm/ldsp_irq_bfm.sv
+dv/bind/ldsp_apb_sva.sv
+dv/bind/ldsp_axi_sva.sv
+dv/bind/ldsp_commit_sva.sv
+dv/bind/ldsp_dtcm_sva.sv
+dv/bind/ldsp_fetch_sva.sv
+dv/bind/ldsp_fifo_sva.sv
+dv/bind/ldsp_issue_sva.sv
+dv/bind/ldsp_lsu_sva.sv
+dv/bind/ldsp_ptcm_sva.sv
+dv/bind/ldsp_vmac_sva.sv
+dv/bind/ldsp_commit_chk.sv
+dv/tb/ldsp_tb.sv

@@ -1,0 +1,41 @@
+// REGISTER FILE UPSETS
+// Direct writes of the raw code-word arrays; the model is told the same mask.
+task automatic upset_srf(int index, logic [38:0] mask);
+  u_core.u_srf.srf_mem_q[index] = u_core.u_srf.srf_mem_q[index] ^ mask;
+  iss_flip_sreg(index, mask);
+endtask
+
+// MEMORY UPSETS
+task automatic upset_dtcm(int word, logic [38:0] mask);
+  flip_dtcm_word(word, mask);
+  iss_flip_dword(word, mask);
+endtask
+
+task automatic upset_ptcm(int word, logic [71:0] mask);
+  write_pword(word, read_pword(word) ^ mask);
+  iss_flip_pword(word, mask);
+endtask
+
+// PARITY UPSETS
+// A parity flop is inverted just after a rising edge, so the flipped value moves on to the
+// next stage at the following edge exactly as an upset of the flop itself would.
+task automatic upset_parity(string name);
+  @(posedge clk);
+  #1;
+  case (name)
+    "dec_r": u_core.u_decode.dec_par_q = ~u_core.u_decode.dec_par_q;
+    "iss_e1": u_core.u_issue.iss_e1_par_q = ~u_core.u_issue.iss_e1_par_q;
+    "iss_e2": u_core.u_issue.iss_e2_par_q = ~u_core.u_issue.iss_e2_par_q;
+    "iss_e3": u_core.u_issue.iss_e3_par_q = ~u_core.u_issue.iss_e3_par_q;
+    "iss_c": u_core.u_issue.iss_c_par_q = ~u_core.u_issue.iss_c_par_q;
+    "sc_e1": u_core.u_scalar.sc_e1_par_q = ~u_core.u_scalar.sc_e1_par_q;
+    "sc_e2": u_core.u_scalar.sc_e2_par_q = ~u_core.u_scalar.sc_e2_par_q;
+    "sc_e3": u_core.u_scalar.sc_e3_par_q = ~u_core.u_scalar.sc_e3_par_q;
+    "sc_c": u_core.u_scalar.sc_c_par_q = ~u_core.u_scalar.sc_c_par_q;
+    "ls_e1": u_core.u_lsu.ls_e1_par_q = ~u_core.u_lsu.ls_e1_par_q;
+    "ls_e2": u_core.u_lsu.ls_e2_par_q = ~u_core.u_lsu.ls_e2_par_q;
+    "ls_e3": u_core.u_lsu.ls_e3_par_q = ~u_core.u_lsu.ls_e3_par_q;
+    "ls_c": u_core.u_lsu.ls_c_par_q = ~u_core.u_lsu.ls_c_par_q;
+    default: fail($sformatf("unknown parity register %s", name));
+  endcase
+endtask
