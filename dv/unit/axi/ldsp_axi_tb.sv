@@ -860,6 +860,7 @@ module ldsp_axi_tb;
     join_none
     repeat ($urandom_range(40, 120)) @(posedge clk);
     #2;
+    if (rd_expect.size() == 0 && wr_expect.size() == 0) fail("no burst open when reset came");
     rst_n   = 1'b0;
     abort   = 1'b1;
     arvalid = 1'b0;
