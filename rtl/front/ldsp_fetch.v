@@ -80,6 +80,8 @@ module ldsp_fetch (
   reg                 last_pend_q;  // the last request was dropped and is read again
   reg                 inflight_q;  // the last request was granted in the previous cycle
   reg                 restart_q;  // a two-line read at the aligner PC is due
+  reg                 reread_q;  // the request in flight reads a dropped line again
+  reg                 cautious_q;  // a read-again was dropped, so wait for real room
   reg  [         2:0] restart_entry_q;
   reg  [   LineW-1:0] last_line_q;
   reg  [         2:0] last_entry_q;
@@ -138,7 +140,8 @@ module ldsp_fetch (
 
   // F2 CAPTURE
   // A line read in the hope that decode takes its bundle is dropped when the
-  // buffer is still full, and read again. Flushes do not gate the capture,
+  // buffer is still full, and read again. A second drop means decode is
+  // stalled, so further reads wait for real room to leave the banks to DMA. Flushes do not gate the capture,
   // because the flushed pointers leave the entry dead, and this keeps the
   // redirect and the aligner compare off the write and TCM enables.
   wire flush = cm_squash || redirect_r || align_restart;
@@ -154,7 +157,9 @@ module ldsp_fetch (
   wire [2:0] req_entry = restart_q ? restart_entry_q : (reread ? last_entry_q : succ_entry);
   wire [2:0] incoming = capture ? cap_count : 3'd0;
   wire [3:0] demand = {1'b0, occupancy} + {1'b0, incoming} + (req_pair ? 4'd2 : 4'd1);
-  wire room = demand <= ({1'b0, Entries} + {2'b00, release_count});
+  wire [1:0] hoped = cautious_q ? 2'd0 : release_count;
+  wire room = demand <= ({1'b0, Entries} + {2'b00, hoped});
+  wire cautious_next = (drop && reread_q) || (cautious_q && !capture);
   wire line_req = cm_fetch_en && (restart_q || last_v_q) && room;
   wire line_gnt = line_req && pt_gnt_f1;
 
@@ -170,6 +175,8 @@ module ldsp_fetch (
       last_pend_q <= 1'b0;
       inflight_q <= 1'b0;
       restart_q <= 1'b1;
+      reread_q <= 1'b0;
+      cautious_q <= 1'b0;
       restart_entry_q <= 3'd0;
       last_line_q <= {LineW{1'b0}};
       last_entry_q <= 3'd0;
@@ -179,6 +186,8 @@ module ldsp_fetch (
       last_pend_q <= 1'b0;
       inflight_q <= 1'b0;
       restart_q <= 1'b1;
+      reread_q <= 1'b0;
+      cautious_q <= 1'b0;
       if (cm_squash) restart_entry_q <= {1'b0, cm_restart_pc[3:2]};
       else if (redirect_r) restart_entry_q <= {1'b0, sc_target_r[3:2]};
       else restart_entry_q <= align_entry;
@@ -187,6 +196,8 @@ module ldsp_fetch (
       last_pend_q <= 1'b0;
       inflight_q <= 1'b1;
       restart_q <= 1'b0;
+      reread_q <= 1'b0;
+      cautious_q <= 1'b0;
       last_line_q <= sc_target_r[PcW-1:4];
       last_entry_q <= {1'b0, sc_target_r[3:2]};
       last_pair_q <= 1'b1;
@@ -195,12 +206,16 @@ module ldsp_fetch (
       last_pend_q <= 1'b0;
       inflight_q <= 1'b1;
       restart_q <= 1'b0;
+      reread_q <= reread && !restart_q;
+      cautious_q <= cautious_next;
       last_line_q <= req_line;
       last_entry_q <= req_entry;
       last_pair_q <= req_pair;
     end else begin
       last_pend_q <= reread;
-      inflight_q  <= 1'b0;
+      inflight_q <= 1'b0;
+      reread_q <= 1'b0;
+      cautious_q <= cautious_next;
     end
   end
 

@@ -971,6 +971,7 @@ module ldsp_fetch_tb;
   // COVERAGE
   longint restarts = 0;
   longint drops = 0;
+  longint second_drops = 0;
   longint fetch_denied = 0;
   longint redirect_denied = 0;
   longint pair_reads = 0;
@@ -979,6 +980,7 @@ module ldsp_fetch_tb;
     if (rst_n) begin
       if (u_fetch.align_restart && !cm_squash && !sc_redirect_r) restarts++;
       if (u_fetch.drop) drops++;
+      if (u_fetch.drop && u_fetch.reread_q) second_drops++;
       if (fe_req_f1 && !pt_gnt_f1) fetch_denied++;
       if (sc_redirect_r && !pt_gnt_f1) redirect_denied++;
       if (u_fetch.line_gnt && u_fetch.req_pair && !u_fetch.restart_q) pair_reads++;
@@ -1024,8 +1026,8 @@ module ldsp_fetch_tb;
 
     $display("%0d bundles issued, %0d timed, %0d redirects timed", issued, timed_bundles,
              redirects_timed);
-    $display("aligner restarts %0d, dropped lines %0d, fetch reads refused %0d, redirects refused %0d, two-line loop reads %0d, squashes %0d",
-             restarts, drops, fetch_denied, redirect_denied, pair_reads, squashes);
+    $display("aligner restarts %0d, dropped lines %0d (%0d again), fetch reads refused %0d, redirects refused %0d, two-line loop reads %0d, squashes %0d",
+             restarts, drops, second_drops, fetch_denied, redirect_denied, pair_reads, squashes);
     if (errors == 0 && issued > 0) $display("PASS");
     else $display("FAIL (%0d errors)", errors);
     $finish;
