@@ -68,7 +68,13 @@ module ldsp_axi #(
 
   `include "ldsp_params.vh"
 
-  localparam integer EVENT_W = 1 + 4 + 18 + 8;
+  // EVENT FIELDS
+  localparam integer EV_SYN_LO = 0;
+  localparam integer EV_ADDR_LO = 8;
+  localparam integer EV_ADDR_W = 18;  // byte addresses of both TCMs fit below 0x40000
+  localparam integer EV_ARRAY_LO = EV_ADDR_LO + EV_ADDR_W;
+  localparam integer EV_UE = EV_ARRAY_LO + 4;
+  localparam integer EVENT_W = EV_UE + 1;
   localparam integer EFIFO_DEPTH = 4;
 
   // Ready outputs stay low until the first clock edge after reset.
@@ -267,10 +273,10 @@ module ldsp_axi #(
       axi_err_syn   <= 8'd0;
     end else begin
       axi_err_valid <= rd_event_valid | ~efifo_empty;
-      axi_err_ue    <= out_event[EVENT_W-1];
-      axi_err_array <= out_event[EVENT_W-2-:4];
-      axi_err_addr  <= {14'd0, out_event[25:8]};
-      axi_err_syn   <= out_event[7:0];
+      axi_err_ue    <= out_event[EV_UE];
+      axi_err_array <= out_event[EV_ARRAY_LO+:4];
+      axi_err_addr  <= {{(32 - EV_ADDR_W) {1'b0}}, out_event[EV_ADDR_LO+:EV_ADDR_W]};
+      axi_err_syn   <= out_event[EV_SYN_LO+:8];
     end
   end
 
