@@ -84,6 +84,7 @@ module ldsp_dbank (
   end
 
   // CORRECT AND MERGE
+  // The merged word gets fresh check bits, so the corrected ones are not needed.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [CHK_W-1:0] old_check;
   wire [CHK_W-1:0] new_check;

@@ -221,6 +221,7 @@ module ldsp_lsu (
   wire [3:0] count_e1 = !vector_e1 ? 4'd1 : addr_e1[1] ? 4'd9 : 4'd8;
   wire [BANK_W-1:0] last_bank_e1 = bank_e1 + count_e1[BANK_W-1:0] - 1'b1;
   wire [BANKS-1:0] span_low = (16'd1 << count_e1) - 16'd1;
+  // Only the upper half of the doubled span is the rotated mask.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [2*BANKS-1:0] span_twice = {span_low, span_low} << bank_e1;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -55,18 +55,21 @@ module ldsp_lsu_align (
   endgenerate
 
   // VECTOR ROTATE
-  // The row is circular because wrapped banks were read one row higher.
+  // The row is circular because wrapped banks were read one row higher. Only
+  // the low slice of each shifter below is used.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [2*ROW_BITS-1:0] row_rotated = {row, row} >> {addr_i[5:1], 4'd0};
-  wire [ROW_BITS-1:0] word_shifted = row >> {addr_i[5:2], 5'd0};
-  wire [WORD_W-1:0] word_at_byte = word_shifted[WORD_W-1:0] >> {addr_i[1:0], 3'd0};
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign vector_o = row_rotated[LDSP_VLEN-1:0];
 
   // SCALAR EXTRACT
-  wire [WORD_W-1:0] word = word_shifted[WORD_W-1:0];
-  reg  [WORD_W-1:0] scalar;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ROW_BITS-1:0] word_shifted = row >> {addr_i[5:2], 5'd0};
+  wire [  WORD_W-1:0] word_at_byte = word_shifted[WORD_W-1:0] >> {addr_i[1:0], 3'd0};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [  WORD_W-1:0] word = word_shifted[WORD_W-1:0];
+  reg  [  WORD_W-1:0] scalar;
 
   always @* begin
     case (op_i)
