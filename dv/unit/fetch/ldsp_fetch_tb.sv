@@ -350,6 +350,8 @@ module ldsp_fetch_tb;
   logic stall_q = 1'b0;
   logic hold = 1'b0;  // keeps R from issuing while the image is rewritten
   int stall_percent = 0;
+  bit stall_burst = 1'b0;  // a stall lasts up to 16 cycles
+  int stall_left = 0;
 
   wire [14:0] r_loop_start = r_pc + {10'd0, r_len, 2'b00};
   wire [14:0] r_loop_end = r_loop_start + {r_act.body, 2'b00};
@@ -467,7 +469,15 @@ module ldsp_fetch_tb;
       end else if (iss_issue_r) begin
         r_v <= 1'b0;
       end
-      stall_q <= ($urandom_range(0, 99) < stall_percent);
+      if (stall_left > 0) begin
+        stall_left--;
+        stall_q <= 1'b1;
+      end else if ($urandom_range(0, 99) < stall_percent) begin
+        stall_left = stall_burst ? $urandom_range(0, 15) : 0;
+        stall_q <= 1'b1;
+      end else begin
+        stall_q <= 1'b0;
+      end
     end
   end
 
@@ -951,6 +961,7 @@ module ldsp_fetch_tb;
           if (!flipped.exists(word) && !axi_pt_req && dma_queue.size() == 0) plant_flip(word, 1 + index % 2);
         end
       end
+      stall_burst = trial % 2;
       start_at(base);
       fork
         run_bundles(30);
@@ -963,6 +974,7 @@ module ldsp_fetch_tb;
       join
     end
     stall_percent = 0;
+    stall_burst = 1'b0;
     dma_percent = 0;
     squash_percent = 0;
     repeat (10) @(negedge clk);
