@@ -42,20 +42,29 @@ module ldsp_srf (
 
   // Commit never writes one register from two ports, so the port order
   // below only settles what an illegal bundle would do.
+  reg [CODE_W-1:0] next_mem[0:LDSP_NSREG-1];
   integer r;
   integer w;
+  integer q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (r = 0; r < LDSP_NSREG; r = r + 1) srf_mem_q[r] <= {CODE_W{1'b0}};
-    end else begin
+  always @* begin
+    for (r = 0; r < LDSP_NSREG; r = r + 1) begin
+      next_mem[r] = srf_mem_q[r];
       for (w = 0; w < NWRITE; w = w + 1) begin
-        if (srf_we[w]) begin
-          srf_mem_q[srf_waddr[5*w+:5]] <= {
+        if (srf_we[w] && (srf_waddr[5*w+:5] == r[4:0])) begin
+          next_mem[r] = {
             write_check[LDSP_CHK32_W*w+:LDSP_CHK32_W], srf_wdata[LDSP_XLEN*w+:LDSP_XLEN]
           };
         end
       end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (q = 0; q < LDSP_NSREG; q = q + 1) srf_mem_q[q] <= {CODE_W{1'b0}};
+    end else begin
+      for (q = 0; q < LDSP_NSREG; q = q + 1) srf_mem_q[q] <= next_mem[q];
     end
   end
 
