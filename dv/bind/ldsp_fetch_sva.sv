@@ -3,6 +3,8 @@ module ldsp_fetch_sva (
     input logic         rst_n,
     input logic [  2:0] occupancy,
     input logic         inflight_q,
+    input logic         last_v_q,
+    input logic         restart_q,
     input logic         capture,
     input logic         line1_live,
     input logic         flush,
@@ -37,6 +39,10 @@ module ldsp_fetch_sva (
   assert property (@(posedge clk) disable iff (!rst_n) capture |-> inflight_q);
 
   // REQUEST
+  // Fetch always has a line to follow on from or a restart to make.
+  a_fetch_alive :
+  assert property (@(posedge clk) disable iff (!rst_n) last_v_q || restart_q);
+
   a_redirect_is_request :
   assert property (@(posedge clk) disable iff (!rst_n) fe_redirect_f1 |-> fe_req_f1);
 
@@ -79,6 +85,8 @@ bind ldsp_fetch ldsp_fetch_sva u_fetch_sva (
     .rst_n         (rst_n),
     .occupancy     (occupancy),
     .inflight_q    (inflight_q),
+    .last_v_q      (last_v_q),
+    .restart_q     (restart_q),
     .capture       (capture),
     .line1_live    (line1_live),
     .flush         (flush),
