@@ -51,11 +51,11 @@ module ldsp_stbuf (
   localparam [3:0] WAIT_LIMIT = 4'd8;  // committed head waits this long before urgent
 
   // META FIELDS
-  localparam integer M_WORD_LO = 0;
-  localparam integer M_COUNT_LO = WORD_ADDR_W;
-  localparam integer M_FIRST_LO = M_COUNT_LO + 4;
-  localparam integer M_LAST_LO = M_FIRST_LO + 4;
-  localparam integer M_USED = M_LAST_LO + 4;
+  localparam integer META_WORD_LO = 0;
+  localparam integer META_COUNT_LO = WORD_ADDR_W;
+  localparam integer META_FIRST_LO = META_COUNT_LO + 4;
+  localparam integer META_LAST_LO = META_FIRST_LO + 4;
+  localparam integer META_USED = META_LAST_LO + 4;
 
   integer i;
   genvar g;
@@ -110,7 +110,7 @@ module ldsp_stbuf (
   reg [SLOTS*CODE_W-1:0] code_q[0:ENTRIES-1];
   wire alloc = alloc_i && !squash_i && !full_o;
   wire [META_W-1:0] alloc_meta = {
-    {(META_W - M_USED) {1'b0}}, alloc_last_i, alloc_first_i, alloc_count_i, alloc_word_i
+    {(META_W - META_USED) {1'b0}}, alloc_last_i, alloc_first_i, alloc_count_i, alloc_word_i
   };
   wire [LDSP_CHK32_W-1:0] alloc_check;
 
@@ -139,8 +139,8 @@ module ldsp_stbuf (
     for (g = 0; g < ENTRIES; g = g + 1) begin : g_entry
       wire [META_W-1:0] meta = meta_q[g][META_W-1:0];
       wire [LDSP_CHK32_W-1:0] check;
-      wire [WORD_ADDR_W-1:0] start = meta[M_WORD_LO+:WORD_ADDR_W];
-      wire [WORD_ADDR_W-1:0] last = start + {{(WORD_ADDR_W - 4) {1'b0}}, meta[M_COUNT_LO+:4]} - 1'b1;
+      wire [WORD_ADDR_W-1:0] start = meta[META_WORD_LO+:WORD_ADDR_W];
+      wire [WORD_ADDR_W-1:0] last = start + {{(WORD_ADDR_W - 4) {1'b0}}, meta[META_COUNT_LO+:4]} - 1'b1;
       wire damaged = check != meta_q[g][META_CODE_W-1:META_W];
 
       ldsp_secded_enc #(
@@ -181,10 +181,10 @@ module ldsp_stbuf (
       .check_o(head_check)
   );
 
-  wire [WORD_ADDR_W-1:0] head_word = head_meta[M_WORD_LO+:WORD_ADDR_W];
-  wire [3:0] head_count = head_meta[M_COUNT_LO+:4];
-  wire [3:0] head_first = head_meta[M_FIRST_LO+:4];
-  wire [3:0] head_last = head_meta[M_LAST_LO+:4];
+  wire [WORD_ADDR_W-1:0] head_word = head_meta[META_WORD_LO+:WORD_ADDR_W];
+  wire [3:0] head_count = head_meta[META_COUNT_LO+:4];
+  wire [3:0] head_first = head_meta[META_FIRST_LO+:4];
+  wire [3:0] head_last = head_meta[META_LAST_LO+:4];
   wire [LDSP_DBANK_IDX_W-1:0] head_bank = head_word[LDSP_DBANK_IDX_W-1:0];
   wire [LDSP_DROW_W-1:0] head_row = head_word[WORD_ADDR_W-1:LDSP_DBANK_IDX_W];
   wire [LDSP_DROW_W-1:0] head_next_row = head_row + 1'b1;

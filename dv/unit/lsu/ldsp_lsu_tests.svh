@@ -112,11 +112,11 @@ function automatic op_t random_op(input int lo, input int hi);
   return o;
 endfunction
 
-task automatic test_random(input int count);
+task automatic test_random(input int count, input int lo = 0, input int hi = CORE_TOP);
   for (int i = 0; i < count; i++) begin
     // Keep the queue short so the commit decisions see fresh state.
     while (pending.size() > 8) @(posedge clk);
-    push(random_op(32'h0000, CORE_TOP));
+    push(random_op(lo, hi));
   end
   drain_all();
 endtask
@@ -125,7 +125,8 @@ endtask
 task automatic test_squash();
   trap_percent   = 15;
   squash_percent = 10;
-  test_random(1500);
+  test_random(3000);
+  test_random(3000, 32'h2800, 32'h2a00);
   trap_percent   = 0;
   squash_percent = 0;
 endtask
@@ -373,7 +374,8 @@ task automatic run_tests();
   test_parity();
   dma_enable   = 1;
   upset_enable = 1;
-  test_random(3000);
+  test_random(8000);
+  test_random(4000, 32'h2800, 32'h2a00);
   upset_enable = 0;
   test_squash();
   test_fill();
