@@ -449,7 +449,8 @@ one, so every burst lies entirely in one target or entirely outside. The port
 supports INCR, FIXED and WRAP bursts of up to 256 beats, narrow transfers
 (``awsize`` and ``arsize`` of 0 to 3) and unaligned start addresses, with
 beat addresses and byte lanes as AXI4 defines them. Data is little-endian, as
-in the core. A size above 3 answers SLVERR for the whole burst.
+in the core. A size above 3 is not allowed on a 64-bit port, and the port
+treats it as 3.
 
 Writes follow the strobes. For the data TCM each 32-bit word is handled on its
 own: a word with all four strobes set is written directly, a word with some
@@ -549,7 +550,8 @@ and the scrubber. The outcomes seen at the ports follow.
      - DMA writes are not coherent with the fetch buffer. The core executes
        the new code only when it reaches it through a taken branch, jump,
        RFT, trap entry or run request after the write response. Software
-       branches after such a write.
+       branches after such a write. A bundle fetched before the write may
+       still execute as first fetched, also when it replays.
    * - A DMA beat and a fetch on one program TCM bank
      - A read-modify-write holding the bank goes first, then a replay's
        redirect fetch, then a repair, a DMA beat that lost twice, a redirect

@@ -265,6 +265,110 @@ sequence below is what the commit unit will do.
   uncorrectable (a second upset), the bundle traps instead. The interrupt and
   halt hold ends when the replayed bundle commits or traps.
 
+Model checking
+--------------
+
+Two Murphi models (``model/``, run by ``make model`` with rumur) check the
+protocols above at the smallest sizes at which requests collide. Both were
+run and found no error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 15 15
+
+   * - Model
+     - Checks
+     - States
+     - Run time
+   * - ``ldsp_bankword.m``
+     - every read returns the last written value or an error, no write is
+       lost, no repair writes stale data, poison is always signalled, wait
+       bounds per requester, no unexpected message, no deadlock
+     - 876,617
+     - 3 s
+   * - ``ldsp_pipeline.m``
+     - commit in program order, operands and accumulator bases equal the
+       committed values, aligner and R agree on every loop-back, fetch
+       never goes a different way than the aligner, the replay bound, the
+       replay hold, uncommitted stores, a bundle always reaches C again
+     - 3,085,553
+     - 48 s
+
+The bank word model holds one data TCM word or one program TCM word with
+every requester of its arbiter: core load, the check read of a sub-word
+store, store drain of a full word and by read-modify-write, DMA read and full
+and partial DMA write, scrubber, repair, fetch and replay fetch, with up to
+two single-bit upsets at any time. It leaves out more than one store-buffer
+entry, and it promotes a drain after 2 cycles instead of 8. With those sizes
+the longest waits for the bank are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Requester
+     - Longest wait (cycles)
+   * - DMA beat, data TCM
+     - 4
+   * - DMA beat, program TCM, outside a replay
+     - 4
+   * - Repair
+     - 2
+   * - Redirect fetch of a replay
+     - 1
+   * - Core access in E1
+     - 9
+   * - Committed store drain
+     - 9
+
+The pipeline model runs one loop program through F1 to C cycle by cycle with
+the stall, hold and forwarding rules above, the commit check order, replay,
+refetch, traps, one interrupt and one halt request, and the fetch, aligner,
+R and committed loop counts. To finish in about a minute it leaves out
+bundles longer than one syllable (a line holds two bundles, so no bundle
+crosses a line or straddles a loop end), a fetch buffer deeper than two
+lines, values beyond modulo 2, more than one store, outer loop counts other
+than 2 and MTC. It allows per run one E1 hold, one upset of a front-end loop
+count and two errors at C, the second only during a replay.
+
+Each model also keeps the earlier rules that the review replaced, behind
+constants, and every one of them gives a counterexample:
+
+* Scrubber write without holding the bank: a DMA write between the
+  scrubber's read and write is lost.
+* Repair from data kept with the bundle: a DMA write between detection and
+  repair is lost.
+* Read-modify-write without poison: two upsets and a partial DMA write leave
+  a clean word holding garbage.
+* Repair ranked above the replay fetch: the replay fetch waits two cycles.
+* E1 operand without recapture: a consumer held in E1 loses the value of a
+  load that commits during the hold.
+* E2 accumulator read from the file only: a MAC held one cycle behind another
+  MAC starts from a stale accumulator.
+* Loop setup without reloading the fetch and aligner counts: the aligner and
+  R disagree on the first loop-back.
+* Fetch loop-back regardless of where fetch entered the line: a branch from
+  the loop-end bundle to the next bundle in its line makes fetch loop back
+  while the aligner goes on. Without the restart on a miss, fetch hangs.
+* No PC check at C: an upset in the aligner count commits a wrong bundle.
+* Replay hold ending only at commit: a replayed bundle that traps keeps the
+  hold through the trap handler.
+
+Building the models settled these points:
+
+* Only the repair that belongs to the replay of a fetched word waits for the
+  replay's redirect fetch. A repair after a load or a DMA read starts as
+  soon as the error is acted on.
+* The fetch buffer substitutes the corrected word kept from D only when the
+  replay fetch still shows the error. If DMA rewrote the word and a new
+  upset hit it before the replay fetch, the replayed bundle executes the word
+  as first fetched, which the rule that DMA writes to code need a branch
+  already allows.
+* The replay cost counts every cycle from detection to the replayed commit
+  except E1 holds, and stays within 8.
+* Absent upsets, fetch never loses the aligner's line. The restart on a miss
+  is only a recovery path, and it reloads the fetch counts from the aligner.
+
 Cycle budgets
 -------------
 
