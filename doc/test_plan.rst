@@ -3,16 +3,19 @@ Loughor-DSP test plan
 
 The core is verified against one reference model, an instruction-set model
 in SystemVerilog (``dv/model/ldsp_iss.sv``) written from the instruction set
-and interface specifications. A checker bound to the commit stage compares
-every bundle that leaves C (PC, successor, register, accumulator and store
-writes, trap, cause and error log) with the model. Test programs are built
-by assembler tasks in the testbench (``dv/tb/ldsp_asm.svh``), so no toolchain
-is needed. Bus-functional models drive AXI, APB, the interrupt lines and the
-halt and run lines, and upset tasks flip bits in flops and in the SRAM model
-arrays. Expected kernel outputs come from NumPy, never from the design.
+and interface specifications. A checker bound to the commit stage
+(``dv/bind/ldsp_commit_chk.sv``) compares every bundle that leaves C (PC,
+successor, register, accumulator and store writes, trap, cause and error log)
+with the model. Test programs are built by assembler functions in the
+testbench (``dv/tb/ldsp_asm.svh``), so no toolchain is needed. Bus-functional
+models drive AXI, APB, the interrupt lines and the halt and run lines, and
+upset tasks (``dv/tb/ldsp_upset.svh``) flip bits in flops and in the SRAM
+model arrays. Expected kernel outputs come from NumPy, never from the design.
 
 Every test runs on fixed seeds, with assertions on and from a random initial
 state of the flops and SRAM models. A test that cannot run counts as failed.
+Top-level tests are listed in ``dv/tests/ldsp_tests.list`` and unit
+testbenches live in ``dv/unit/<unit>/``.
 
 Status
 ------
@@ -23,22 +26,19 @@ Status
 
    * - Item
      - Exists now
-   * - Reference model and its self-test
-     - written (``dv/model/ldsp_iss.sv``, ``ldsp_iss_selftest.sv``)
-   * - Assembler tasks
-     - written (``dv/tb/ldsp_asm.svh``)
-   * - Top-level testbench, commit checker, BFMs
-     - not written yet
+   * - Reference model, commit checker, assembler, BFMs, upset tasks
+     - written
    * - Top-level directed tests
-     - not written yet
+     - written for the scalar slot, loops, exceptions, interrupts, halt and
+       run, reset, memory and the vector slots (below)
    * - Random programs
      - not written yet
    * - Unit testbenches
-     - a folder for the vector MAC exists, with no test yet
+     - fetch, lsu, vmac, secded, axi, dma, apb and common
    * - Kernel tests against NumPy
      - not written yet
    * - Target measurements
-     - not written yet
+     - branch penalty and DMA wait only
    * - Upset campaign
      - not written yet (needs replay and injection)
    * - Murphi models
@@ -48,44 +48,55 @@ Status
 Top-level directed tests
 ------------------------
 
-Each area of the instruction set gets a directed program whose results the
-model predicts.
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
 
-* Bundle format: lengths 1 to 4, every slot order, a bundle crossing a line,
-  and every legality rule violated once (each must trap ILLEGAL with nothing
-  written).
-* Scalar and branch slot: every operation with edge values (shifts of 0 and
-  31, signed and unsigned limits, MUL of -2^31), every branch taken and not
-  taken at offsets that wrap the 32 KiB space, CALL, JR and CALLR links.
-* Interlocks: every producer and consumer pair of the stall table at
-  distances 1 to 4, checking results and the cycle count against the table.
-* Loops: body of one bundle, two loops ending on one bundle, a taken branch
-  and a loop setup in a loop's last bundle, a bundle straddling LE, count 0,
-  1 and 2, MTC to LS, LE and LC, and an interrupt taken inside a loop with
-  RFT back into it.
-* Load-store: every access size at every alignment, the address exception
-  for each rule, all three addressing modes, circular update crossing both
-  buffer ends with positive and negative steps, bit-reversed update for
-  widths 0 to 8, and stores with post-modify.
-* Vector MAC: real and complex operations with and without broadcast and
-  conjugate, accumulations that saturate at both ends of the 40-bit range,
-  and read-out at shifts 0, 1, 15, 16 and 39 with values exactly halfway.
-* Vector ALU: every operation, saturation at both ends, shuffle with
-  indices above 15, and each scalar result.
-* Control registers, traps and interrupts: every control register through
-  MTC and MFC, each cause, each interrupt line with several pending, the
-  fatal halt, halt and run from APB and from the pins.
-* Reset: reset in mid-traffic on AXI, APB and a running program, then an AXI
-  and an APB access in the first cycle after reset.
-* Registers: every APB register for reset value, access type and PSLVERR,
-  including the offsets of features not built yet.
+   * - Test
+     - Covers
+   * - ``scalar_alu``, ``scalar_branch``
+     - every SB operation with edge values, branches taken and not taken,
+       jumps, calls and links
+   * - ``scalar_hazard``
+     - producer and consumer pairs of the stall table, R consumers included
+   * - ``scalar_bundles``
+     - bundle lengths 1 to 4 at every line offset
+   * - ``scalar_branch_penalty``
+     - the two-cycle taken-branch cost at every offset
+   * - ``scalar_loops``, ``scalar_loop_exit``
+     - loops of one to four bundles over one to three lines, counts 1 to 3,
+       a branch or loop setup at each body position, and a branch from the
+       body to the bundle after the loop end in the same line
+   * - ``scalar_illegal``, ``scalar_exceptions``
+     - every legality rule and every exception cause
+   * - ``scalar_fatal``, ``scalar_irq``, ``scalar_halt_run``
+     - fatal halt, interrupt lines and priority, halt and run from APB and
+       pins
+   * - ``scalar_ecc_srf``, ``scalar_ecc_fetch``, ``scalar_parity``
+     - upsets in the scalar file, in fetched words and in every parity-covered
+       pipeline register, with the log and trap record checked
+   * - ``scalar_reset``
+     - reset in mid-run and an access in the first cycle after reset
+   * - ``mem_vector_offsets``, ``mem_scalar_sizes``, ``mem_agu``
+     - every access size and offset, post-modify modes
+   * - ``mem_store_load``, ``mem_store_buffer``
+     - loads behind overlapping stores, and odd-halfword vector stores that
+       fill the store buffer
+   * - ``vec_valu``, ``vec_readout``, ``vec_complex``
+     - the vector ALU, read-out rounding and saturation, complex MACs
+   * - ``vec_mac_chain``, ``vec_hazard``
+     - MAC chains and read-outs behind MACs, vector dependences
+
+Still to write: an E1 hold forced by DMA on every producer distance of a
+forwarded operand, the AXI and APB register checks at the top level, and
+every control register through MTC and MFC.
 
 Random programs
 ---------------
 
-A generator in the testbench draws legal bundles from weighted templates
-(loops, loads and stores near each other's addresses, MAC chains), runs them
-on fixed seeds and compares each bundle with the model. A second mode runs
+A generator in the testbench will draw legal bundles from weighted templates
+(loops, loads and stores near each other's addresses, MAC chains), run them
+on fixed seeds and compare each bundle with the model. A second mode runs
 them under random AXI traffic to the same data TCM region and random
 interrupts, so E1 holds, drain promotion and forwarding across holds are
 exercised. Not written yet.
@@ -93,23 +104,35 @@ exercised. Not written yet.
 Unit testbenches
 ----------------
 
-Only the hardest units get their own testbench.
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
 
-* Fetch: redirects to every syllable offset, loop shapes of one to four
-  bundles over one to three lines, branches into and out of loop-end lines,
-  squashes at every cycle, and a fetch buffer miss. Checks the bundle stream
-  and the three loop counts against a small model. Not written yet.
-* Load-store and data TCM: random accesses with random DMA and drain
-  traffic, checking every read against a shadow memory and the arbiter order
-  cycle by cycle. Not written yet.
-* Vector MAC: every operation on random and edge lanes against a reference
-  function, and one-cycle E1 holds at every offset of a MAC chain. The folder
-  exists and holds no test yet.
-* SECDED codec: every single flip and every double flip for K = 32, 40 and
-  64, the worked values of the specification, and poison plus every single
-  flip reading uncorrectable. Not written yet.
-* AXI port: every burst type, size and strobe pattern, DECERR and SLVERR,
-  and backpressure on every channel. Not written yet.
+   * - Testbench
+     - Covers
+   * - ``dv/unit/fetch``
+     - sequential streams, branches, loops and nested loops, transfers in a
+       loop body, a squash at every cycle of a loop run, wrap at the top of
+       the program TCM, straddling bundles, random streams, DMA traffic and
+       planted bit flips
+   * - ``dv/unit/lsu``
+     - vector accesses at every offset, scalar sizes, overlap holds, a full
+       store buffer, exceptions, AGU modes, read errors, store-buffer entry
+       upsets and parity, poison from DMA, random traffic with DMA and
+       upsets, and the longest DMA wait against 16 cycles
+   * - ``dv/unit/vmac``
+     - read-out rounding, accumulate saturation, back-to-back chains, random
+       operations with E1 holds and squashes, accumulator read errors,
+       parity
+   * - ``dv/unit/secded``
+     - the codec for K = 32, 40 and 64
+   * - ``dv/unit/axi``, ``dv/unit/dma``
+     - bursts of every type and size, strobes, DECERR and SLVERR, error
+       events, backpressure, throughput and reset in mid-burst
+   * - ``dv/unit/apb``
+     - the register map, access types and PSLVERR
+   * - ``dv/unit/common``
+     - SRAM wrapper, macro models and synchronizer
 
 Kernels against NumPy
 ---------------------
@@ -125,15 +148,15 @@ Each measurement reports its number and fails when it misses the
 specification's limit.
 
 * MAC-slot use in the steady state of the FIR, from MACBUSY and CYCLES,
-  against 85 %.
+  against 85 %. Not written yet.
 * Cost of one correctable error on each kind of read (each array, a fetched
   word in a line-crossing bundle, under DMA traffic to the same TCM), against
   12 cycles. It needs replay. Until then correctable errors trap.
-* DMA wait and throughput under continuous unaligned vector loads and stores:
-  the longest wait of any beat for its bank against 16 cycles, and the
-  sustained rate against 128 MB/s.
-
-Not written yet.
+* DMA wait under continuous unaligned vector loads and stores against 16
+  cycles (``dv/unit/lsu`` measures it at unit level), and the sustained rate
+  against 128 MB/s (``dv/unit/axi`` has a throughput phase). A top-level
+  measurement is not written yet.
+* Taken-branch cost (``scalar_branch_penalty``).
 
 Upset campaign
 --------------
@@ -149,34 +172,35 @@ reported separately. Not written yet, and it needs replay, the scrubber and
 injection.
 
 The store-buffer flags are triplicated in ``ldsp_tmr_reg``. A netlist check
-injects into each copy of the synthesized netlist and confirms that the vote
-masks it, which shows that synthesis kept all three copies. Not written yet.
+will inject into each copy in the synthesized netlist and confirm that the
+vote masks it, which shows that synthesis kept all three copies. Not written
+yet.
 
 Corner cases of the requirements
 --------------------------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 45 55
+   :widths: 40 60
 
    * - Case
      - Test
    * - A correctable error in the last bundle of an inner loop on its final
        iteration
      - Inject into an operand of the loop-end bundle when LC0 = 1 with an
-       outer loop active. The loop counts and successor after the replay (or,
-       in the present design, after the trap and RFT) must match the model.
-       Not written yet.
+       outer loop active. The loop counts and successor after the replay (in
+       the present design, after the trap and RFT) must match the model. Not
+       written yet.
    * - A sub-word store straddling two banks whose read-modify-write finds
        one word uncorrectable
-     - An SH at an address whose two bytes lie in two words, one of them
-       made uncorrectable after the store's E1 check read. One word is written
-       with poison, the other normally, ERRIRQ is set and the log names the
-       poisoned word. Not written yet.
+     - An SH whose two bytes lie in two words, one made uncorrectable after
+       the store's check read. One word is written with poison and the other
+       normally, ERRIRQ is set and the log names the poisoned word. Not
+       written yet at top level.
    * - A second upset during a replay
-     - Flip a second bit in the same word between the first detection and
-       the repair read. The bundle must trap with cause ECC and the hold on
-       interrupts must end. Needs replay.
+     - Flip a second bit in the same word between detection and the repair
+       read. The bundle must trap with cause ECC and the hold on interrupts
+       must end. Needs replay.
    * - The scrubber, a DMA write and a draining store on one bank word in the
        same cycle
      - Align the three requests on one word and check the final value
@@ -188,37 +212,83 @@ Corner cases of the requirements
 Review cases
 ------------
 
-Each finding of the design review has a directed test. The six cases found
-after the first review are:
+Each finding of the design review has a test, listed with the finding. The
+six cases found after the first review get these directed tests:
 
-* Loop counts and PC protection: flip a bit of the aligner's, fetch's and
-  R's loop count and of the fetch PC while a loop runs. Each must cause a
-  refetch logged as CTRL with source CHECK and the loop must finish with the
-  right count. Not written yet.
+* Loop counts and PC protection: flip a bit of the aligner, fetch and R loop
+  counts and of the fetch PC while a loop runs. Each must cause a refetch
+  logged as CTRL with source CHECK, and the loop must finish with the right
+  count. Not written yet.
 * Secondary errors: a correctable flip in a load's base register with the
   word at the wrong address made uncorrectable, and a correctable flip in
   syllable 0 with an uncorrectable later word. The correctable error must be
-  handled and the other not logged. Not written yet.
+  handled and the other must not be logged. Not written yet.
 * Triplicated flags: the netlist injection check above. Not written yet.
-* Branch into the loop-end line: a branch from inside a loop to a bundle
-  in the loop-end line past the end bundle, with bundles of one to four
-  syllables. Fetch must not hang and the loop must not repeat. Not written
-  yet.
-* Replay against a program TCM repair: a correctable error in a fetched
-  word with a DMA partial write to the same bank, measuring the replay cost.
+* Branch into the loop-end line past the end bundle: ``scalar_loop_exit``
+  and the transfers in a loop body of ``dv/unit/fetch``.
+* Replay against a program TCM repair: a correctable error in a fetched word
+  with a DMA partial write to the same bank, measuring the replay cost.
   Needs replay.
 * Trap record: an uncorrectable trap followed by a correctable DMA read
-  before software reads TREC. TREC must still hold the trap. Not written yet.
+  before software reads TREC. TREC must still hold the trap. Not written
+  yet.
 
-Model runs
-----------
+Model counterexamples
+---------------------
 
-``make model`` builds and runs the two Murphi models with rumur. The bank
-word model checks every combination of core load, store check read, drain,
-DMA, scrubber, repair, upsets and poison on one data word and one program
-word. The pipeline model checks commit atomicity, the replay bound and loop
-counts after squashes and redirects. Their findings are listed with the
-design and each counterexample has a directed test below.
+Each counterexample that the models gave for an earlier rule becomes a
+directed test, so that the RTL is shown to follow the rule that replaced it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 58
+
+   * - Counterexample
+     - Directed test
+   * - A scrubber that writes without holding the bank loses a DMA write
+       landing between its read and write.
+     - Scrubber pass over a word with one flipped bit while a full DMA write
+       hits it, then read back. Needs the scrubber.
+   * - A repair from data kept with the bundle loses a DMA write landing
+       between detection and repair.
+     - A DMA read of a word with one flipped bit followed at once by a DMA
+       write of it, and a load with one flipped bit whose word DMA writes
+       before the bundle reaches C. Read back. Needs repair.
+   * - A read-modify-write without poison turns a double error into a clean
+       word holding garbage.
+     - Poisoned or double-flipped word, then a partial DMA write, a sub-word
+       store and a read. ``dv/unit/lsu`` has the DMA case. The top-level test
+       is not written yet.
+   * - A program TCM repair ranked above the replay fetch delays it by two
+       cycles.
+     - Fetched-word correctable error while a DMA partial write holds the
+       program TCM bank, measuring the replay cost. Needs replay.
+   * - An E1 operand without recapture loses a load result that commits
+       while the consumer holds.
+     - Load, then a consumer of its result in the next bundle, with a DMA
+       beat on the consumer's bank so that E1 holds when the load is in C.
+       Not written yet.
+   * - An E2 accumulator read from the file only starts a MAC from a stale
+       value after a one-cycle hold behind another MAC.
+     - Two MACs on one accumulator in adjacent bundles, the second held one
+       cycle in E1. ``dv/unit/vmac`` runs random holds in MAC chains, and
+       ``vec_mac_chain`` the chains at top level without holds.
+   * - A loop setup that does not reload the fetch and aligner counts makes
+       the aligner and R disagree on the first loop-back.
+     - LOOPI with a count of 2 over a one-bundle body, twice in a row with
+       different counts. ``scalar_loops`` covers it.
+   * - A fetch loop-back regardless of the entry point makes fetch loop back
+       after a branch from the loop-end bundle to the next bundle in its line,
+       and fetch hangs without the restart on a miss.
+     - ``scalar_loop_exit``.
+   * - Without the PC check at C, an upset in the aligner count commits a
+       wrong bundle.
+     - The loop count upsets of the review cases above. Not written yet.
+   * - A replay hold that ends only at commit survives a trap of the
+       replayed bundle.
+     - Correctable error, then an uncorrectable one on the replayed bundle
+       with an interrupt pending. The interrupt must be taken in the handler
+       after RFT at the latest. Needs replay.
 
 Cover points
 ------------
