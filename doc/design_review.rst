@@ -5,7 +5,10 @@ The architecture was reviewed against the requirements by working concrete
 cases through it. Every finding below has a failing case and a fix now in the
 specification. DR-1 to DR-12 came from the review of the first architecture,
 and DR-13 to DR-18 from the review of the changes that followed. The last
-column names the test or run that covers each one.
+column names the test or run that covers each one: a top-level test of
+``dv/tests/ldsp_tests.list``, a unit testbench under ``dv/unit``, or a
+Murphi model, which also checks the rule that the fix replaced and finds the
+failing case with it.
 
 .. list-table::
    :header-rows: 1
@@ -24,7 +27,7 @@ column names the test or run that covers each one.
      - E1 operand registers recapture every forwarded or committed value
        while E1 holds, and the address and bank set are latched in the first
        E1 cycle.
-     - no test yet
+     - ``model/ldsp_pipeline.m``, no directed test yet
    * - DR-2
      - A taken branch in a one-line loop discards fetched copies of the line
        but not the decrements fetch made for them, so fetch leaves the loop
@@ -32,21 +35,21 @@ column names the test or run that covers each one.
      - high
      - R keeps a third count, updated when a loop-end bundle issues, and a
        redirect from R reloads the fetch and aligner counts from it.
-     - no test yet
+     - ``scalar_loops``, ``dv/unit/fetch``, ``model/ldsp_pipeline.m``
    * - DR-3
      - The scrubber reads a program word, DMA writes it, and the scrubber
        writes the old value back with valid check bits.
      - high
      - Every program TCM read-modify-write holds the bank from read to
        write, and the scrubber writes only a word it found correctable.
-     - no test yet
+     - ``model/ldsp_bankword.m``, no test yet (scrubber not built)
    * - DR-4
      - Back-to-back odd-halfword vector stores drain at one per three cycles
        but arrive at one per cycle, and the store buffer overflows.
      - high
      - A store holds in E1 while no entry is free, and the buffer has eight
        entries.
-     - no test yet
+     - ``mem_store_buffer``, ``dv/unit/lsu``
    * - DR-5
      - A branch to a line-crossing bundle needs a second fetch and costs
        three cycles, and a two-bundle loop over three lines loses a cycle per
@@ -54,7 +57,7 @@ column names the test or run that covers each one.
      - high
      - Even and odd line banks, and every redirect reads the target line and
        the next in one cycle.
-     - no test yet
+     - ``scalar_bundles``, ``scalar_branch_penalty``, ``dv/unit/fetch``
    * - DR-6
      - A MAC holds one cycle in E1 behind a MAC on the same accumulator. It
        reads the file in E2 before the older MAC commits, and in E3 the
@@ -62,7 +65,7 @@ column names the test or run that covers each one.
      - high
      - Forwarding by producer identity at E1, the E2 accumulator read and
        the E3 accumulate, and the E2 read also takes the value in C.
-     - no test yet
+     - ``vec_mac_chain``, ``dv/unit/vmac``, ``model/ldsp_pipeline.m``
    * - DR-7
      - A load reads a word with one flipped bit, DMA then writes the word,
        and a repair from the data kept with the bundle writes the old value
@@ -72,7 +75,7 @@ column names the test or run that covers each one.
      - A repair re-reads, corrects and writes while holding the bank, and
        writes only if the re-read is still correctable. Kept data is never
        written, and a read replaced by a forward raises no error.
-     - no test yet
+     - ``model/ldsp_bankword.m``, no test yet (repair not built)
    * - DR-8
      - A flipped address bit in a committed store-buffer entry lets a
        younger load to the original address miss the overlap and read the
@@ -81,7 +84,7 @@ column names the test or run that covers each one.
      - SECDED on entry address and masks, an entry with a non-zero address
        syndrome overlaps everything, and the flags and pointers are
        triplicated and voted.
-     - no test yet
+     - ``dv/unit/lsu``
    * - DR-9
      - After a drain poisons a word, a partial DMA write or a scrubber
        rewrite re-encodes it, and garbage becomes a valid code word.
@@ -89,7 +92,7 @@ column names the test or run that covers each one.
      - One poison rule for every read-modify-write, the scrubber leaves an
        uncorrectable word alone, and poison stays uncorrectable after one
        more flip.
-     - no test yet
+     - ``dv/unit/lsu``, ``dv/unit/secded``, ``model/ldsp_bankword.m``
    * - DR-10
      - A program TCM correctable error repairs first and refetches at
        t + 4, so a line-crossing bundle or a DMA read-modify-write pushes
@@ -104,7 +107,7 @@ column names the test or run that covers each one.
        halt hold waits for a commit that never comes.
      - medium
      - The hold ends when the replayed bundle commits or traps.
-     - no test yet (replay not built)
+     - ``model/ldsp_pipeline.m``, no test yet (replay not built)
    * - DR-12
      - A DMA beat can lose every cycle to a promoted drain, and loop-back
        redirects can starve DMA on the program TCM, breaking the 16-cycle
@@ -112,7 +115,7 @@ column names the test or run that covers each one.
      - medium
      - A DMA beat that lost once ranks above the promoted drain, and on the
        program TCM a beat that lost twice ranks above a redirect fetch.
-     - no test yet
+     - ``dv/unit/lsu`` (longest DMA wait), ``model/ldsp_bankword.m``
    * - DR-13
      - The front-end loop counts, fetch PC and committed PC are unprotected,
        so an upset in the aligner's count exits a loop early and no check
@@ -121,7 +124,7 @@ column names the test or run that covers each one.
      - The committed PC and control registers are SECDED code words, and C
        checks every bundle's PC against the successor derived from
        committed state.
-     - no test yet
+     - ``model/ldsp_pipeline.m``, no directed test yet
    * - DR-14
      - A correctable error in an address register or an earlier fetched word
        is overtaken by an uncorrectable error in a data read or a later word
@@ -142,14 +145,14 @@ column names the test or run that covers each one.
      - high
      - Fetch loops back only when its path entered that line at or before
        the loop-end bundle, and restarts at the aligner's PC on a miss.
-     - no test yet
+     - ``scalar_loop_exit``, ``dv/unit/fetch``, ``model/ldsp_pipeline.m``
    * - DR-17
      - A program TCM repair ranked above the replay's redirect fetch pushes
        the replay cost past 12 cycles.
      - medium
      - The replay's redirect fetch ranks above the repair, which starts after
        that fetch is granted.
-     - no test yet (replay not built)
+     - ``model/ldsp_bankword.m``, no test yet (replay not built)
    * - DR-18
      - A later logged event overwrites the record of an uncorrectable trap
        before software reads it.

@@ -272,11 +272,12 @@ directed test, so that the RTL is shown to follow the rule that replaced it.
        value after a one-cycle hold behind another MAC.
      - Two MACs on one accumulator in adjacent bundles, the second held one
        cycle in E1. ``dv/unit/vmac`` runs random holds in MAC chains, and
-       ``vec_mac_chain`` the chains at top level without holds.
+       ``vec_mac_chain`` runs the chains at top level.
    * - A loop setup that does not reload the fetch and aligner counts makes
        the aligner and R disagree on the first loop-back.
-     - LOOPI with a count of 2 over a one-bundle body, twice in a row with
-       different counts. ``scalar_loops`` covers it.
+     - A loop setup inside the body of a running loop, then the first
+       loop-back of the new loop. ``scalar_loops`` places a loop setup at
+       each body position.
    * - A fetch loop-back regardless of the entry point makes fetch loop back
        after a branch from the loop-end bundle to the next bundle in its line,
        and fetch hangs without the restart on a miss.
