@@ -93,16 +93,16 @@ module ldsp_ctrl_regs #(
   endgenerate
 
   // FIRST FAILING WORD
-  // The syndrome of the lowest failing word is reported, an uncorrectable one first.
+  // The syndrome of the lowest failing word is reported, an uncorrectable one
+  // first. The lowest set bit is isolated in parallel to keep the mux shallow.
+  wire [N-1:0] failing = (|word_ue) ? word_ue : word_ce;
+  wire [N-1:0] first = failing & ~(failing -{{(N - 1) {1'b0}}, 1'b1});
   integer i;
 
   always @(*) begin
     cr_err_syn = {R{1'b0}};
-    for (i = N - 1; i >= 0; i = i - 1) begin
-      if (word_ce[i]) cr_err_syn = word_syn[i*R+:R];
-    end
-    for (i = N - 1; i >= 0; i = i - 1) begin
-      if (word_ue[i]) cr_err_syn = word_syn[i*R+:R];
+    for (i = 0; i < N; i = i + 1) begin
+      cr_err_syn = cr_err_syn | ({R{first[i]}} & word_syn[i*R+:R]);
     end
   end
 
