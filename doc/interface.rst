@@ -329,6 +329,11 @@ Error log and trap record
 Every detected error is an event with the fields below. Each event writes the
 error log (ELOG) and increments ERRCNT of its array. If ELOG VALID was already
 set, OVERFLOW is set as well, and the new event overwrites the other fields.
+When several events arrive in one cycle, all of them count in ERRCNT,
+OVERFLOW is set, and ELOG keeps the highest-ranked one: a precise trap first,
+then an uncorrectable event, and among equals the first of commit,
+control-register check, AXI, data TCM drain, program TCM write, store buffer
+and fatal halt.
 An event that causes a precise ECC trap also writes the trap record (TREC).
 TREC is written only when its VALID bit is clear. A trap while it is set only
 sets TREC OVERFLOW, so the first trap's record is kept until software clears
@@ -412,7 +417,10 @@ the vector file, index*16 + lane for the accumulators, and the entry index
 for the store buffer. It is 0 for PIPE, CTRL and NONE. SLOT is the slot whose
 read or fetch failed (0 SB, 1 LS, 2 VM, 3 VA). A fetch error logs the slot of
 syllable 0, and an event with no bundle logs 0. The syndrome is the code's own
-width (7 or 8 bits) in the low bits.
+width (7 or 8 bits) in the low bits. A refetch logs the committed PC in
+ELOG_PC, because the PC carried with the bundle may be the value that failed.
+An error in the committed PC or a control register is logged as CTRL with
+source CHECK, and a fatal halt as NONE with source CHECK.
 
 ERRIRQ is set by every event that has no bundle to trap and is uncorrectable:
 a drain that finds an uncorrectable word, an uncorrectable DMA read, a DMA

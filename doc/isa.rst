@@ -332,14 +332,12 @@ A value written by MTC takes effect for the next bundle. HALT commits, and the
 core then halts with its committed PC at the successor, where a run request
 resumes it.
 
-MFC reads the control register while the MFC bundle is in E1. Registers that
-change only through MTC, RFT or trap entry therefore read exactly as written by
-all older bundles. LOOP, LOOPI and loop-end bundles update LS, LE and LC at
-commit without serializing, so an MFC of LS0 to LC1 placed within three
-bundles after such a bundle may return the value from before it. Software puts
-three bundles in between, and the reference model treats such a read as
-unpredictable. CYCLE, IRQPEND and the error records change independently of
-the program.
+MFC returns the control register as written by every older bundle. LOOP,
+LOOPI and loop-end bundles update LS, LE and LC at commit without
+serializing, so an MFC of LS0 to LC1 that reaches commit within three cycles
+of such an update is refetched, which costs the restart time and is
+otherwise invisible. CYCLE, IRQPEND and the error records change
+independently of the program.
 
 Hardware loops
 --------------
@@ -487,10 +485,12 @@ bundle. A bundle that traps writes nothing, the pointer included.
      - linear
      - as mode 0
 
-The circular update works on exact integers: p, ABk and ALk are unsigned,
-i is signed, and the result is taken modulo 2^32. Software keeps p inside the
-buffer and \|i\| below ALk. ``rev_n`` reverses the order of n bits, and with
-n = 0 the bit-reversed update leaves p unchanged.
+The circular update uses 32-bit unsigned arithmetic: q = p + i wraps modulo
+2^32, and the comparisons are unsigned with ABk + ALk taken to 33 bits.
+Software keeps p inside the buffer and \|i\| below ALk. With a negative
+increment the buffer must also start at or above \|i\| (ABk >= -i),
+because p + i would otherwise wrap to a large value. ``rev_n`` reverses the
+order of n bits, and with n = 0 the bit-reversed update leaves p unchanged.
 
 Vector MAC slot
 ---------------
@@ -813,6 +813,11 @@ A trap or interrupt raised after trap entry and before the first bundle of the
 handler has committed (STATUS bit IN_TRAP_ENTRY on APB) halts the core with
 the fatal status and the error interrupt. Only reset leaves this state.
 
+The committed PC and the control registers are held as SECDED code words. A
+correctable error in them is corrected in place and logged. An uncorrectable
+one leaves no precise state to return to, so it halts the core with the fatal
+status as well.
+
 A halt request (APB CTRL.HALT, or ``halt_i`` high) stops the core between
 bundles, with the committed PC at the bundle that did not commit. While a
 replay is in progress, interrupts and halt requests wait until the replayed
@@ -903,6 +908,8 @@ conflicts add cycles that depend on traffic and not on the program.
      - 0
    * - MTC, RFT, HALT, trap entry, interrupt, refetch
      - 7 (restart from commit)
+   * - MFC of LS0 to LC1 within three cycles of a loop-register update
+     - 7 (refetch)
 
 SECDED code
 -----------
