@@ -770,8 +770,10 @@ have caused others wins:
 * A correctable error in a fetched word or in an operand read makes the
   bundle ignore its data-read errors, because a wrong address register could
   have sent the access anywhere.
-* Among operand reads, an uncorrectable error ranks above a correctable one.
-  Among data reads the same holds.
+* Among operand reads, an uncorrectable error ranks above a correctable one,
+  and then the scalar file ranks above the vector file and the accumulators.
+  Among data reads an uncorrectable error also ranks first.
+* The error that ranks first is the one logged.
 
 A correctable error is repaired and the bundle replays with no software
 involvement and no trap. Replay is not built yet, and in the present design a
