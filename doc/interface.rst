@@ -164,8 +164,10 @@ software writes every word before reading it. The synchronizers clear to 0, so
 ``run_i`` held high through reset counts as a rising edge after reset and
 starts the core.
 
-The cycle after ``rst_n`` is released is an ordinary cycle. An AXI address
-or an APB transfer presented in that cycle is handled normally.
+The AXI ready outputs rise at the first rising edge of ``clk`` after
+``rst_n`` is released. An AXI transfer presented in the first cycle after
+reset waits until then and is handled normally. APB is ready in that first
+cycle.
 
 Run and halt
 ------------
