@@ -150,10 +150,10 @@ Reset
 Reset asserts asynchronously when ``rst_n`` goes low and must be released
 synchronously with ``clk``. While ``rst_n`` is low:
 
-* every AXI ready and valid output is low, so no AXI transfer is accepted;
+* every AXI ready and valid output is low, so no AXI transfer is accepted
 * ``pready`` stays 1, but APB writes are ignored and reads return 0 without
-  PSLVERR;
-* ``halted_o`` is 1 and ``err_irq_o`` and ``fatal_o`` are 0.
+  PSLVERR
+* ``halted_o`` is 1 and ``err_irq_o`` and ``fatal_o`` are 0
 
 Reset halts the core, clears the pipeline, the store buffer, all control
 registers, the error log, the trap record, the error counters and the

@@ -388,7 +388,7 @@ synthesis.
        R at t + 3
    * - Correctable error on any read
      - 8 cycles (specification's limit 12)
-     - detected at t, refetch at t + 1, replayed bundle in C at t + 8; a
+     - detected at t, refetch at t + 1, replayed bundle in C at t + 8. A
        read-modify-write already holding a bank can add up to 3
    * - DMA beat waiting for a bank
      - about 4 cycles (specification's limit 16)
