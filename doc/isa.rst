@@ -667,6 +667,39 @@ for the compares, reductions and VEXT.
 The VA vector results count as one vector write, and the compares,
 reductions and VEXT as one scalar write.
 
+Encoding examples
+-----------------
+
+The assembler notation here is only for the examples (``v3[5]`` is a
+broadcast of lane 5, ``v2*`` a conjugate, ``(r6)+4`` a post-modify).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Syllable
+     - Hex
+   * - ADDI r1, r2, -1 (alone in its bundle)
+     - 0x88045fff
+   * - LW r3, 8(r4) (first of two)
+     - 0x228c8008
+   * - VMAC a1, v2, v3[5] (second of two)
+     - 0xc1247500
+   * - LW r5, (r6)+4 on AGU 1
+     - 0xb294d004
+   * - LOOPI 0, 16, 3
+     - 0x95820003
+   * - VRD v4, a2, 15
+     - 0xc540800f
+   * - CMACI a0, v1, v2*
+     - 0xc4024080
+   * - VCMPLT r7, v1, v2
+     - 0xe88091c0
+   * - BNE r1, r2, -2
+     - 0x90845ffe
+
+Every example except the first LW has its stop bit set.
+
 Control registers
 -----------------
 
