@@ -270,7 +270,7 @@ Model checking
 
 Two Murphi models (``model/``, run by ``make model`` with rumur) check the
 protocols above at the smallest sizes at which requests collide. Both were
-run and found no error.
+run with two threads and found no error.
 
 .. list-table::
    :header-rows: 1
@@ -285,14 +285,14 @@ run and found no error.
        lost, no repair writes stale data, poison is always signalled, wait
        bounds per requester, no unexpected message, no deadlock
      - 876,617
-     - 3 s
+     - 5 s
    * - ``ldsp_pipeline.m``
      - commit in program order, operands and accumulator bases equal the
        committed values, aligner and R agree on every loop-back, fetch
        never goes a different way than the aligner, the replay bound, the
        replay hold, uncommitted stores, a bundle always reaches C again
-     - 3,085,553
-     - 48 s
+     - 5,364,084
+     - 109 s
 
 The bank word model holds one data TCM word or one program TCM word with
 every requester of its arbiter: core load, the check read of a sub-word
@@ -324,11 +324,13 @@ the longest waits for the bank are:
 The pipeline model runs one loop program through F1 to C cycle by cycle with
 the stall, hold and forwarding rules above, the commit check order, replay,
 refetch, traps, one interrupt and one halt request, and the fetch, aligner,
-R and committed loop counts. To finish in about a minute it leaves out
-bundles longer than one syllable (a line holds two bundles, so no bundle
-crosses a line or straddles a loop end), a fetch buffer deeper than two
-lines, values beyond modulo 2, more than one store, outer loop counts other
-than 2 and MTC. It allows per run one E1 hold, one upset of a front-end loop
+R and committed loop counts. Loop counts run from 0 to 2 on the inner level
+and 1 to 2 on the outer, and the inner body is either one bundle or ends on
+the same bundle as the outer one. To finish in about two minutes the model
+leaves out bundles longer than one syllable (a line holds two bundles, so no
+bundle crosses a line or straddles a loop end), a fetch buffer deeper than
+two lines, values beyond modulo 2, more than one store, counts above 2 and
+MTC. It allows per run one E1 hold, one upset of a front-end loop
 count and two errors at C, the second only during a replay.
 
 Each model also keeps the earlier rules that the review replaced, behind

@@ -1,11 +1,11 @@
 -- The F1 to C pipeline of one fixed loop program, one clock per "cycle"
--- rule. To finish in about a minute it leaves out bundles longer than one
+-- rule. To finish in about two minutes it leaves out bundles longer than one
 -- syllable (a line holds two, so no bundle crosses a line or straddles a
 -- loop end), a fetch buffer deeper than two lines, values beyond modulo 2
 -- (one scalar register and one accumulator carry the data), more than one
--- store in the store buffer, outer counts other than 2 and MTC, and allows
--- per run one E1 hold, one interrupt, one halt request, one front-end count
--- upset and two errors, the second only during a replay.
+-- store in the store buffer, counts above 2 and MTC, and allows per run one
+-- E1 hold, one interrupt, one halt request, one front-end count upset and
+-- two errors, the second only during a replay.
 --
 -- Program (PC in syllables, LEn is an exclusive end):
 --   0  LOOPI 1, N1, body 1..4       LS1 = 1, LE1 = 5
@@ -705,11 +705,11 @@ end;
 
 -- START
 
-ruleset a : cnt_t; short : boolean do
+ruleset a : cnt_t; b : 1..MAXCNT; short : boolean do
   startstate "reset and run"
   begin
     n0 := a;
-    n1 := MAXCNT;
+    n1 := b;
     if short then le0_prog := 3; else le0_prog := 5; end;
     cm_pc := 0;
     cm_loops.ls0 := 0;
