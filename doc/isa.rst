@@ -83,8 +83,9 @@ illegal-bundle exception (cause ILLEGAL) at commit and changes no state.
 #. The first four syllables at PC contain no stop bit.
 #. Two syllables name the same slot.
 #. A syllable has a reserved opcode. Opcodes not listed in the slot tables
-   below are reserved, and so are LS opcodes with mode 3 and LS operation
-   codes 7, 8, 13, 14 and 15.
+   below are reserved, and so are LS opcodes with mode 3, LS operation codes
+   7, 8, 13, 14 and 15, and the LS opcodes 0x10 and 0x20 (no access in the
+   indexed or post-modify mode).
 #. A must-be-zero field is not zero. These fields are: bits 7:0 of an SB
    register-register operation, bits 17:16 of MOVHI, bits 7:0 of an LS access
    in indexed mode, bit 6 of every VM syllable, ``va`` and ``conj`` of VRD and
