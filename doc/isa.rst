@@ -782,10 +782,11 @@ Exceptions, interrupts and halt
 Every check on a bundle is resolved at commit, and the highest-ranked outcome
 below is taken:
 
-#. Parity mismatch in the bundle's pipeline copies, or a PC that differs from
-   the successor of the last committed bundle. The bundle and all younger ones
-   are discarded and fetched again from the committed PC. This is invisible to
-   software apart from the error log.
+#. Parity mismatch in the bundle's pipeline copies, a PC that differs from
+   the successor of the last committed bundle, or an MFC of a loop register
+   that read it too early. The bundle and all younger ones are discarded and
+   fetched again from the committed PC. Software sees nothing of this except
+   the error log entry of a parity or PC mismatch.
 #. An ECC error in a fetched word of the bundle.
 #. An ECC error in an operand read (scalar, vector or accumulator) or a data
    read (load, or the check read of a sub-word store).
