@@ -644,7 +644,7 @@ module ldsp_commit (
 
   assign cm_trc_v = bundle;
   assign cm_trc_commit = commit;
-  assign cm_trc_trap = take_exc;
+  assign cm_trc_trap = trap_entry;  // interrupts included, cm_trc_irq tells them apart
   assign cm_trc_irq = take_irq;
   assign cm_trc_refetch = take_refetch;
   assign cm_trc_cause = trap_entry ? trap_cause : {XLen{1'b0}};
