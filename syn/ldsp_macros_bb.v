@@ -1,7 +1,9 @@
 // Black-box port lists of the PDK SRAM macros, for lint and elaboration only.
 
-// The macros have no body here, so their outputs are undriven and inputs unused
+// The macros have no body here, so their outputs are undriven and inputs unused.
+// One file holds all four port lists, so the file name matches none of them.
 // verilator lint_off UNDRIVEN
+// verilator lint_off DECLFILENAME
 // verilator lint_off UNUSEDSIGNAL
 
 (* blackbox *)
@@ -92,4 +94,5 @@ module RM_IHPSG13_1P_1024x8_c2_bm_bist (
 );
 endmodule
 // verilator lint_on UNUSEDSIGNAL
+// verilator lint_on DECLFILENAME
 // verilator lint_on UNDRIVEN
