@@ -71,6 +71,11 @@ module ldsp_dtcm_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
     axi_dt_req && dma_lost_q && (dma_mask & (rmw_hold | rep_owned)) == 16'd0 |-> dt_dma_gnt);
 
+  // A waiting retry keeps its banks, so no lower requester can start an RMW there.
+  a_dma_retry_reserves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    axi_dt_req && dma_lost_q |-> ((core_owned | drn_owned | scr_owned) & dma_mask) == 16'd0);
+
   a_dma_response_latency :
   assert property (@(posedge clk) disable iff (!rst_n) dt_dma_gnt |-> ##2 dt_dma_rsp);
 

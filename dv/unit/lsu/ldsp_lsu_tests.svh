@@ -361,6 +361,20 @@ task automatic test_agu_random();
   cm_am1 = 0;
 endtask
 
+// DMA AGAINST A STREAM OF PARTIAL DRAINS ON ITS BANKS
+// Byte stores alternate between banks 0 and 1, so every drain holds one of the
+// two banks of the DMA beat for three cycles.
+task automatic test_dma_against_drains();
+  bubble_percent = 0;
+  for (int i = 0; i < 300; i++) begin
+    push(make_op(
+         LDSP_LS_SB, 32'h1000 + 32'(i / 2) * 64 + 32'(i % 2) * 4 + 32'(i % 4 / 2), random_data()));
+    if (i % 4 == 0) dma_directed.push_back('{0, 13'(CORE_TOP / 8 + (i / 4) * 8), 64'd0, 8'h00});
+  end
+  drain_all();
+  bubble_percent = 20;
+endtask
+
 task automatic run_tests();
   test_vector_offsets();
   test_scalar_sizes();
@@ -372,6 +386,7 @@ task automatic run_tests();
   test_errors();
   test_entry_upset();
   test_parity();
+  test_dma_against_drains();
   dma_enable   = 1;
   upset_enable = 1;
   test_random(8000);
