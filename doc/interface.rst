@@ -466,7 +466,9 @@ Writes follow the strobes. For the data TCM each 32-bit word is handled on its
 own: a word with all four strobes set is written directly, a word with some
 strobes set is written by read-modify-write, and a word with none is not
 touched. For the program TCM the 64-bit word is written directly when all
-eight strobes are set and by read-modify-write otherwise. A read-modify-write
+eight strobes are set and by read-modify-write otherwise, so a beat with no
+strobes set still rewrites the program word corrected, or poisons it when it
+is uncorrectable. A read-modify-write
 corrects the word it reads, merges the new bytes, re-encodes and writes, and
 holds the bank from the read to the write so that nothing else can land in
 between.
