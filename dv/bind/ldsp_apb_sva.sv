@@ -1,4 +1,3 @@
-// Bound checks for the APB register slave.
 module ldsp_apb_sva (
     input logic        clk,
     input logic        rst_n,

@@ -1,4 +1,3 @@
-// Bound checks for the AXI4 slave handshakes and its TCM response tracking.
 module ldsp_axi_sva #(
     parameter int AXI_ID_W = 4
 ) (

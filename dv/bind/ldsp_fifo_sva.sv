@@ -1,4 +1,3 @@
-// Bound checks for every ldsp_fifo instance.
 module ldsp_fifo_sva #(
     parameter int DEPTH = 4
 ) (

@@ -1,4 +1,3 @@
-// Simulation model of the 32-bit, 1024-word single-port SRAM macro.
 module RM_IHPSG13_1P_1024x32_c2_bm_bist (
     input         A_CLK,
     input         A_MEN,

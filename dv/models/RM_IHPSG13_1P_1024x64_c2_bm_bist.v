@@ -1,4 +1,3 @@
-// Simulation model of the 64-bit, 1024-word single-port SRAM macro.
 module RM_IHPSG13_1P_1024x64_c2_bm_bist (
     input         A_CLK,
     input         A_MEN,

@@ -1,5 +1,5 @@
-// Behavioral body shared by the SRAM macro models. The including module
-// declares the macro ports and the localparams MODEL_DEPTH and MODEL_WIDTH.
+// The including module declares the macro ports and the localparams
+// MODEL_DEPTH and MODEL_WIDTH.
 
 reg [MODEL_WIDTH-1:0] mem[0:MODEL_DEPTH-1];
 reg [MODEL_WIDTH-1:0] dout_q;

@@ -1,4 +1,3 @@
-// Unit testbench of the APB register slave.
 `timescale 1ns / 1ps
 
 module ldsp_apb_tb;

@@ -1,4 +1,3 @@
-// Unit testbench of the AXI4 slave against behavioral TCM ports.
 `timescale 1ns / 1ps
 
 module ldsp_axi_tb;

@@ -1,4 +1,3 @@
-// Behavioral TCM DMA port with a random grant and a fixed two-cycle response.
 module ldsp_axi_tcm_model #(
     parameter int ADDR_W = 13,
     parameter int SYN_W  = 14   // 14 for two DTCM words, 8 for one program word

@@ -1,4 +1,3 @@
-// Unit testbench of the SRAM wrapper with its macro models and of the synchronizer.
 `timescale 1ns / 1ps
 
 module ldsp_common_tb;

@@ -1,4 +1,3 @@
-// Random read and write checks of one SRAM wrapper shape against a reference array.
 `timescale 1ns / 1ps
 
 module ldsp_sram_check #(

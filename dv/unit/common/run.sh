@@ -1,5 +1,4 @@
 #!/bin/sh
-# Usage: dv/unit/common/run.sh BUILD_DIR   (prints PASS or FAIL)
 set -u
 build=${1:?build folder}
 here=$(cd "$(dirname "$0")" && pwd)

@@ -1,4 +1,3 @@
-// DMA testbench of the AXI4 slave on the real program and data TCMs.
 `timescale 1ns / 1ps
 
 module ldsp_dma_tb;

@@ -1,4 +1,3 @@
-// Exhaustive single-flip and random double-flip checks of the codec at one width.
 module ldsp_secded_check #(
     parameter int K = 32,
     parameter int WORDS = 24,

@@ -1,4 +1,3 @@
-// Unit testbench of the SECDED encoder and decoder at every width in use.
 module ldsp_secded_tb;
 
   logic done32;
