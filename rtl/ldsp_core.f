@@ -13,6 +13,7 @@ rtl/front/ldsp_ptcm.v
 rtl/pipe/ldsp_decode.v
 rtl/pipe/ldsp_fwd.v
 rtl/pipe/ldsp_issue.v
+rtl/pipe/ldsp_read_err.v
 rtl/pipe/ldsp_scalar.v
 rtl/pipe/ldsp_scoreboard.v
 rtl/pipe/ldsp_srf.v

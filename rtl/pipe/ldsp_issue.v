@@ -146,8 +146,6 @@ module ldsp_issue (
   localparam integer NSSRC = 9;
   localparam integer NVSRC = 4;
   localparam integer VLEN = LDSP_VLEN;
-  localparam integer GRAN = LDSP_GRANULES;
-  localparam integer CHK_W = LDSP_CHK32_W;
 
   // Write port numbers, as decode lists the writes.
   localparam [1:0] SPORT_SB = 2'd0;
@@ -158,16 +156,8 @@ module ldsp_issue (
   localparam [1:0] VPORT_LOAD = 2'd1;
   localparam [1:0] VPORT_RDO = 2'd2;
 
-  // Slot of each read port, for the error log.
-  localparam [2*NSRD-1:0] SRD_SLOT = {
-    LDSP_SLOT_VA, LDSP_SLOT_LS, LDSP_SLOT_LS, LDSP_SLOT_LS, LDSP_SLOT_SB, LDSP_SLOT_SB
-  };
-  localparam [2*NVRD-1:0] VRD_SLOT = {
-    LDSP_SLOT_LS, LDSP_SLOT_VA, LDSP_SLOT_VA, LDSP_SLOT_VM, LDSP_SLOT_VM
-  };
 
   integer k;
-  integer g;
 
   // D TO R PARITY
   wire dec_par_bad = ^{
@@ -404,65 +394,43 @@ module ldsp_issue (
   assign iss_issue_r = dec_v_r && !iss_stall_r && !ls_hold_e1 && !cm_squash;
 
   // READ ERRORS
-  // A read with an older producer in flight is always replaced by a forward,
-  // so only reads of settled registers are checked.
-  reg serr_ce;
-  reg serr_ue;
-  reg [4:0] serr_idx;
-  reg [6:0] serr_syn;
-  reg [1:0] serr_slot;
-  reg serr_found;
+  wire serr_ce;
+  wire serr_ue;
+  wire [4:0] serr_idx;
+  wire [6:0] serr_syn;
+  wire [1:0] serr_slot;
+  wire verr_ce;
+  wire verr_ue;
+  wire [3:0] verr_idx;
+  wire [2:0] verr_gran;
+  wire [6:0] verr_syn;
+  wire [1:0] verr_slot;
 
-  always @* begin
-    serr_ce = 1'b0;
-    serr_ue = 1'b0;
-    serr_idx = 5'd0;
-    serr_syn = 7'd0;
-    serr_slot = 2'd0;
-    serr_found = 1'b0;
-    for (k = 0; k < NSRD; k = k + 1) begin
-      if (!serr_found && dec_srd_en_r[k] && !sbusy_r[k] && (srf_rce[k] || srf_rue[k])) begin
-        serr_found = 1'b1;
-        serr_ce = srf_rce[k];
-        serr_ue = srf_rue[k];
-        serr_idx = dec_srd_idx_r[5*k+:5];
-        serr_syn = srf_rsyn[CHK_W*k+:CHK_W];
-        serr_slot = SRD_SLOT[2*k+:2];
-      end
-    end
-  end
-
-  reg verr_ce;
-  reg verr_ue;
-  reg [3:0] verr_idx;
-  reg [2:0] verr_gran;
-  reg [6:0] verr_syn;
-  reg [1:0] verr_slot;
-  reg verr_found;
-
-  always @* begin
-    verr_ce = 1'b0;
-    verr_ue = 1'b0;
-    verr_idx = 4'd0;
-    verr_gran = 3'd0;
-    verr_syn = 7'd0;
-    verr_slot = 2'd0;
-    verr_found = 1'b0;
-    for (k = 0; k < NVRD; k = k + 1) begin
-      for (g = 0; g < GRAN; g = g + 1) begin
-        if (!verr_found && dec_vrd_en_r[k] && !vbusy_r[k] &&
-            (vrf_rce[GRAN*k+g] || vrf_rue[GRAN*k+g])) begin
-          verr_found = 1'b1;
-          verr_ce = vrf_rce[GRAN*k+g];
-          verr_ue = vrf_rue[GRAN*k+g];
-          verr_idx = dec_vrd_idx_r[4*k+:4];
-          verr_gran = g[2:0];
-          verr_syn = vrf_rsyn[CHK_W*(GRAN*k+g)+:CHK_W];
-          verr_slot = VRD_SLOT[2*k+:2];
-        end
-      end
-    end
-  end
+  ldsp_read_err u_read_err (
+      .dec_srd_en_r   (dec_srd_en_r),
+      .dec_srd_idx_r  (dec_srd_idx_r),
+      .iss_sbusy_r    (sbusy_r),
+      .srf_rce        (srf_rce),
+      .srf_rue        (srf_rue),
+      .srf_rsyn       (srf_rsyn),
+      .iss_serr_ce_r  (serr_ce),
+      .iss_serr_ue_r  (serr_ue),
+      .iss_serr_idx_r (serr_idx),
+      .iss_serr_syn_r (serr_syn),
+      .iss_serr_slot_r(serr_slot),
+      .dec_vrd_en_r   (dec_vrd_en_r),
+      .dec_vrd_idx_r  (dec_vrd_idx_r),
+      .iss_vbusy_r    (vbusy_r),
+      .vrf_rce        (vrf_rce),
+      .vrf_rue        (vrf_rue),
+      .vrf_rsyn       (vrf_rsyn),
+      .iss_verr_ce_r  (verr_ce),
+      .iss_verr_ue_r  (verr_ue),
+      .iss_verr_idx_r (verr_idx),
+      .iss_verr_gran_r(verr_gran),
+      .iss_verr_syn_r (verr_syn),
+      .iss_verr_slot_r(verr_slot)
+  );
 
   // E1 OPERANDS
   // Forward sources keep the value until the producer leaves C, so an operand
