@@ -1,0 +1,24 @@
+#!/bin/sh
+# Arguments: BUILD_DIR NAME TOP, then the Verilator options and files.
+# Plusargs for the simulation go in LDSP_SIM_ARGS.
+set -u
+build=${1:?build folder}
+name=${2:?test name}
+top=${3:?top module}
+shift 3
+mkdir -p "$build"
+if ! verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+    --top-module "$top" -Mdir "$build/obj_$name" "$@" >"$build/${name}_build.log" 2>&1; then
+  tail -n 20 "$build/${name}_build.log"
+  echo FAIL
+  exit 1
+fi
+# shellcheck disable=SC2086
+"$build/obj_$name/V$top" ${LDSP_SIM_ARGS:-} >"$build/${name}_sim.log" 2>&1
+status=$?
+tail -n 12 "$build/${name}_sim.log"
+if [ "$status" -eq 0 ] && grep -qx PASS "$build/${name}_sim.log"; then
+  exit 0
+fi
+echo FAIL
+exit 1
