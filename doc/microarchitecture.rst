@@ -179,7 +179,9 @@ Each program TCM bank (even and odd lines) grants:
 
 The replay's fetch ranks above the repair because a repair first would push a
 replay past its cycle budget. DMA and the scrubber stay off the program TCM
-from the start of a replay until the replayed bundle's lines are in.
+from the start of a replay until the replayed bundle's lines are in. Replay
+is not built yet, so the present arbiter has no replay fetch, and its repair
+and scrubber inputs are tied off.
 
 Fetch and loop counts
 ---------------------
