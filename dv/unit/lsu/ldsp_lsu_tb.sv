@@ -851,10 +851,22 @@ module ldsp_lsu_tb;
     end
   end
 
+  // A committed entry turns urgent after eight cycles, so loads cannot starve it.
+  int drain_wait = 0;
+  int drain_max_wait = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || !ls_drn_req || dt_drn_gnt) drain_wait <= 0;
+    else drain_wait <= drain_wait + 1;
+    if (drain_wait > drain_max_wait) drain_max_wait = drain_wait;
+  end
+
   task automatic check_coverage();
     $display(
         "cycles held full %0d, held overlap %0d, urgent drains %0d, DMA retries %0d, nine-bank reads %0d",
         cover_full, cover_overlap, cover_urgent, cover_dma_retry, cover_nine_banks);
+    $display("longest drain wait %0d cycles", drain_max_wait);
+    if (drain_max_wait > 16) fail("a committed store waited too long to drain");
     if (cover_full == 0) fail("buffer never full");
     if (cover_overlap == 0) fail("no overlap hold");
     if (cover_urgent == 0) fail("no urgent drain");

@@ -375,6 +375,17 @@ task automatic test_dma_against_drains();
   bubble_percent = 20;
 endtask
 
+// LOADS ON EVERY BANK MUST NOT STARVE A COMMITTED STORE
+task automatic test_drain_starve();
+  bubble_percent = 0;
+  push(make_op(LDSP_LS_VST, 32'h3800, random_data()));
+  push(make_op(LDSP_LS_VST, 32'h3820, random_data()));
+  for (int i = 0; i < 100; i++) push(make_op(LDSP_LS_VLD, 32'h3c02 + 32'(i % 2) * 32, '0));
+  push(make_op(LDSP_LS_VLD, 32'h3800, '0));
+  drain_all();
+  bubble_percent = 20;
+endtask
+
 task automatic run_tests();
   test_vector_offsets();
   test_scalar_sizes();
@@ -386,6 +397,7 @@ task automatic run_tests();
   test_errors();
   test_entry_upset();
   test_parity();
+  test_drain_starve();
   test_dma_against_drains();
   dma_enable   = 1;
   upset_enable = 1;
