@@ -53,6 +53,11 @@ module ldsp_ptcm_sva (
       redirect_gnt && (seq_gnt == 2'b00) && (dma_gnt == 2'b00) && (rep_gnt == 2'b00)
       && (scr_gnt == 2'b00) && (rmw_write == 2'b00));
 
+  // The row mux follows fe_redirect_f1 alone, so it must never come without
+  // a request.
+  a_redirect_with_request :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_redirect_f1 |-> fe_req_f1);
+
   a_redirect_grant_requested :
   assert property (@(posedge clk) disable iff (!rst_n)
     redirect_gnt |-> fe_req_f1 && fe_redirect_f1);
