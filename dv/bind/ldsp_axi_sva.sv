@@ -99,9 +99,11 @@ module ldsp_axi_sva #(
   logic [7:0] r_len_head;
   logic [AXI_ID_W-1:0] r_id_head;
 
-  assign r_open     = (ar_len_q.size() != 0);
-  assign r_len_head = r_open ? ar_len_q[0] : 8'd0;
-  assign r_id_head  = r_open ? ar_id_q[0] : '0;
+  always_comb begin
+    r_open     = (ar_len_q.size() != 0);
+    r_len_head = r_open ? ar_len_q[0] : 8'd0;
+    r_id_head  = r_open ? ar_id_q[0] : '0;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -146,8 +148,13 @@ module ldsp_axi_sva #(
   logic b_open;
   logic b_data_done;
 
-  assign b_open      = (w_end_q.size() != 0);
-  assign b_data_done = b_open && (w_beats >= w_end_q[0]);
+  logic [AXI_ID_W-1:0] b_id_head;
+
+  always_comb begin
+    b_open      = (w_end_q.size() != 0);
+    b_data_done = b_open && (w_beats >= w_end_q[0]);
+    b_id_head   = b_open ? aw_id_q[0] : '0;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -174,7 +181,7 @@ module ldsp_axi_sva #(
 
   a_bid_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s_axi_bvalid && b_open |-> s_axi_bid == aw_id_q[0]);
+    s_axi_bvalid && b_open |-> s_axi_bid == b_id_head);
 
   // TCM RESPONSES
   a_pt_rsp_owned :

@@ -196,7 +196,9 @@ module ldsp_apb_tb;
 
     // RANDOM BACK-TO-BACK TRANSFERS
     for (int i = 0; i < 2000; i++) begin
-      logic [11:0] addr = ($urandom_range(
+      automatic
+      logic [11:0]
+      addr = ($urandom_range(
           9
       ) == 0) ? 12'($urandom) : 12'($urandom_range(
           12'h0a4

@@ -885,7 +885,8 @@ module ldsp_axi_tb;
 
   // MAIN
   initial begin
-    int bursts = 300;
+    int bursts;
+    bursts = 300;
     void'($value$plusargs("bursts=%d", bursts));
     repeat (3) @(negedge clk);
     sync_reference();

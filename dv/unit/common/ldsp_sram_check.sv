@@ -88,7 +88,8 @@ module ldsp_sram_check #(
   end
 
   initial begin
-    int same = 0;
+    int same;
+    same   = 0;
     done   = 1'b0;
     errors = 0;
     #1;

@@ -254,15 +254,27 @@ module ldsp_dma_tb;
   endfunction
 
   // BUS TASKS
-  task automatic handshake(ref logic valid, ref logic ready);
-    valid = 1'b1;
+  localparam int CHANNEL_AW = 0;
+  localparam int CHANNEL_W = 1;
+  localparam int CHANNEL_AR = 2;
+
+  task automatic handshake(int channel);
+    case (channel)
+      CHANNEL_AW: awvalid = 1'b1;
+      CHANNEL_W: wvalid = 1'b1;
+      default: arvalid = 1'b1;
+    endcase
     forever begin
       #1;
-      if (ready) break;
+      if (channel == CHANNEL_AW ? awready : channel == CHANNEL_W ? wready : arready) break;
       @(negedge clk);
     end
     @(negedge clk);
-    valid = 1'b0;
+    case (channel)
+      CHANNEL_AW: awvalid = 1'b0;
+      CHANNEL_W: wvalid = 1'b0;
+      default: arvalid = 1'b0;
+    endcase
   endtask
 
   task automatic write_burst(logic [31:0] addr, logic [1:0] burst, int size, int len,
@@ -270,10 +282,10 @@ module ldsp_dma_tb;
     logic [ID_W-1:0] id = ID_W'($urandom);
     {awid, awaddr, awburst, awsize, awlen} = {id, addr, burst, 3'(size), 8'(len)};
     fork
-      handshake(awvalid, awready);
+      handshake(CHANNEL_AW);
       for (int index = 0; index <= len; index++) begin
         {wdata, wstrb, wlast} = {data[index], strb[index], index == len};
-        handshake(wvalid, wready);
+        handshake(CHANNEL_W);
       end
     join
     bready = 1'b1;
@@ -303,7 +315,7 @@ module ldsp_dma_tb;
                             logic [1:0] expected);
     logic [ID_W-1:0] id = ID_W'($urandom);
     {arid, araddr, arburst, arsize, arlen} = {id, addr, burst, 3'(size), 8'(len)};
-    handshake(arvalid, arready);
+    handshake(CHANNEL_AR);
     for (int index = 0; index <= len; index++) begin
       logic [31:0] word = beat_addr(addr, burst, size, len, index) & ~32'd7;
       logic [63:0] reference = '0;
@@ -372,11 +384,19 @@ module ldsp_dma_tb;
     // RANDOM BURSTS WITH COMPETING TRAFFIC
     busy_percent = 50;
     for (int i = 0; i < 400; i++) begin
-      int size = $urandom_range(3);
-      logic [1:0] burst = ($urandom_range(2) == 0) ? WRAP : ($urandom_range(1) ? INCR : FIXED);
-      int len = (burst == WRAP) ? (2 << $urandom_range(3)) - 1 : $urandom_range(15);
-      logic [31:0] base = $urandom_range(1) ? 32'h0000_0000 : 32'h0002_0000;
-      logic [31:0] addr = base + ($urandom_range(
+      automatic int size = $urandom_range(3);
+      automatic
+      logic [1:0]
+      burst = ($urandom_range(
+          2
+      ) == 0) ? WRAP : ($urandom_range(
+          1
+      ) ? INCR : FIXED);
+      automatic int len = (burst == WRAP) ? (2 << $urandom_range(3)) - 1 : $urandom_range(15);
+      automatic logic [31:0] base = $urandom_range(1) ? 32'h0000_0000 : 32'h0002_0000;
+      automatic
+      logic [31:0]
+      addr = base + ($urandom_range(
           base == 0 ? 16'hf000 : 16'h7000
       ) & ~32'h7f) + ($urandom_range(
           31
@@ -388,10 +408,10 @@ module ldsp_dma_tb;
     // READS AND WRITES AT ONCE
     // Writes go to the low half of a TCM and reads to the high half.
     for (int i = 0; i < 200; i++) begin
-      logic [31:0] write_base = $urandom_range(1) ? 32'h0000_0000 : 32'h0002_0000;
-      logic [31:0] read_base = $urandom_range(1) ? 32'h0000_8000 : 32'h0002_4000;
-      int write_len = $urandom_range(31);
-      int read_len = $urandom_range(31);
+      automatic logic [31:0] write_base = $urandom_range(1) ? 32'h0000_0000 : 32'h0002_0000;
+      automatic logic [31:0] read_base = $urandom_range(1) ? 32'h0000_8000 : 32'h0002_4000;
+      automatic int write_len = $urandom_range(31);
+      automatic int read_len = $urandom_range(31);
       random_beats(write_len, $urandom_range(1), data, strb);
       fork
         write_burst(write_base + ($urandom_range(16'h3e00) & ~32'h7), INCR, 3, write_len, data,
