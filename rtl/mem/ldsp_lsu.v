@@ -435,7 +435,8 @@ module ldsp_lsu (
   reg ls_e3_par_q;
   reg ls_par_bad_e3;
   wire take_e3 = ls_v_e2 && !cm_squash;
-  wire par_bad_e2 = ls_v_e2 && (^{ls_op_e2, ls_rt_e2, ls_ptr_we_e2_q, ls_ptr_idx_e2_q} != ls_e2_par_q);
+  wire control_par_e2 = ^{ls_op_e2, ls_rt_e2, ls_ptr_we_e2_q, ls_ptr_idx_e2_q};
+  wire par_bad_e2 = ls_v_e2 && control_par_e2 != ls_e2_par_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -461,7 +462,7 @@ module ldsp_lsu (
       ls_ptr_data_e3_q <= ls_ptr_data_e2_q;
       ls_addr_e3 <= ls_addr_e2;
       ls_st_data_e3 <= ls_st_data_e2;
-      ls_e3_par_q <= ^{ls_op_e2, ls_rt_e2, ls_ptr_we_e2_q, ls_ptr_idx_e2_q};
+      ls_e3_par_q <= control_par_e2;
     end
     if (take_e3 && ls_read_e2 != {BANKS{1'b0}}) begin
       ls_raw_e3 <= dt_rdata_e2;
@@ -518,7 +519,8 @@ module ldsp_lsu (
   reg ls_c_par_q;
   reg ls_par_bad_c;
   wire take_c = ls_v_e3 && !cm_squash;
-  wire par_bad_e3 = ls_v_e3 && (^{ls_op_e3, ls_rt_e3, ls_ptr_we_e3_q, ls_ptr_idx_e3_q} != ls_e3_par_q);
+  wire control_par_e3 = ^{ls_op_e3, ls_rt_e3, ls_ptr_we_e3_q, ls_ptr_idx_e3_q};
+  wire par_bad_e3 = ls_v_e3 && control_par_e3 != ls_e3_par_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -550,7 +552,7 @@ module ldsp_lsu (
       ls_vector_c <= vector_e3;
       ls_derr_addr_c_q <= derr_addr_e3;
       ls_derr_syn_c_q <= derr_syn_e3;
-      ls_c_par_q <= ^{ls_op_e3, ls_rt_e3, ls_ptr_we_e3_q, ls_ptr_idx_e3_q};
+      ls_c_par_q <= control_par_e3;
     end
   end
 
@@ -583,7 +585,8 @@ module ldsp_lsu (
                                                 size_c == SIZE_HALF ? 4'h3 : 4'h1};
 
   // PARITY CHECK
-  wire par_bad_now_c = ls_v_c && (^{ls_op_c, ls_rt_c, ls_ptr_we_c_q, ls_ptr_idx_c_q} != ls_c_par_q);
+  wire control_par_c = ^{ls_op_c, ls_rt_c, ls_ptr_we_c_q, ls_ptr_idx_c_q};
+  wire par_bad_now_c = ls_v_c && control_par_c != ls_c_par_q;
 
   assign ls_par_err_c = ls_par_bad_c || par_bad_now_c;
 
