@@ -642,7 +642,8 @@ module ldsp_commit (
   wire [255:0] vector_second_data = (va_vres_we_c && ls_vld_we_c) ? ls_vld_data_c : vm_vrd_data_c;
   wire trace_halt = (bundle && take_halt) || (commit && sc_halt_c);
 
-  assign cm_trc_v = bundle;
+  // A control-state upset halts without a bundle outcome, so it leaves no record.
+  assign cm_trc_v = bundle && !ctrl_fatal;
   assign cm_trc_commit = commit;
   assign cm_trc_trap = trap_entry;  // interrupts included, cm_trc_irq tells them apart
   assign cm_trc_irq = take_irq;
@@ -667,6 +668,6 @@ module ldsp_commit (
   assign cm_trc_st_data = ls_st_data_c;
   assign cm_trc_st_be = ls_st_be_c;
   assign cm_trc_halt = trace_halt;
-  assign cm_trc_fatal = bundle && enter_fatal;
+  assign cm_trc_fatal = nested_fatal;
 
 endmodule
