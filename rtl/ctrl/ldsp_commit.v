@@ -212,7 +212,7 @@ module ldsp_commit (
     endcase
   endfunction
 
-  // Read-only indices map to no word; decode already rejects them.
+  // Read-only indices map to no word, and decode already rejects them.
   function automatic [4:0] mtc_word(input [4:0] index);
     if (index == LDSP_CR_SCRATCH) mtc_word = WordScratch[4:0];
     else if (index < LDSP_CR_IRQPEND) mtc_word = index;
@@ -632,7 +632,7 @@ module ldsp_commit (
   assign cm_fatal_ev = enter_fatal;
 
   // COMMIT TRACE
-  // Vector writes are listed in the order VA, LS load, VM read-out; at most
+  // Vector writes are listed in the order VA, LS load, VM read-out. At most
   // two of them are legal in one bundle.
   wire [3:0] vector_first_idx = va_vres_we_c ? va_vres_idx_c :
       ls_vld_we_c ? ls_vld_idx_c : vm_vrd_idx_c;

@@ -156,7 +156,7 @@ module ldsp_errctl (
   };
 
   // LOGGED EVENT SELECT
-  // Rank is trap, then uncorrectable; the lowest source wins a tie.
+  // Rank is trap, then uncorrectable, and the lowest source wins a tie.
   reg [RecW-1:0] chosen;
   reg [1:0] chosen_rank;
   reg [2:0] event_count;

@@ -1,4 +1,4 @@
-// Free-running 32-bit event counter; a clear applies before a step in the same cycle.
+// Free-running 32-bit event counter whose clear applies before a step of the same cycle.
 module ldsp_errctl_count (
     input  wire        clk,
     input  wire        rst_n,
