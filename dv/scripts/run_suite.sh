@@ -29,19 +29,25 @@ record() {  # name status
 }
 
 if [ "$kind" = unit ]; then
-  for dir in "$root"/dv/unit/*/; do
-    name=unit_$(basename "$dir")
-    [ -f "$dir/run.sh" ] || { record "$name" FAIL; continue; }
-    log=$build/unit/$(basename "$dir").log
-    mkdir -p "$build/unit"
-    if timeout 900 bash "$dir/run.sh" "$build/unit/$(basename "$dir")" > "$log" 2>&1 \
+  mkdir -p "$build/unit"
+  run_unit() {
+    local dir=$1 unit
+    unit=$(basename "$dir")
+    local log=$build/unit/$unit.log
+    if [ -f "$dir/run.sh" ] && timeout 900 bash "$dir/run.sh" "$build/unit/$unit" > "$log" 2>&1 \
        && grep -q PASS "$log" && ! grep -q FAIL "$log"; then
-      record "$name" PASS
+      echo "PASS unit_$unit"
     else
-      record "$name" FAIL
-      tail -5 "$log"
+      echo "FAIL unit_$unit"
     fi
-  done
+  }
+  export -f run_unit
+  export build
+  ls -d "$root"/dv/unit/*/ | xargs -P "$jobs" -n 1 bash -c 'run_unit "$0"' > "$results/unit_raw.txt"
+  while read -r status name; do
+    record "$name" "$status"
+    [ "$status" = PASS ] || tail -5 "$build/unit/${name#unit_}.log"
+  done < "$results/unit_raw.txt"
   exit 0
 fi
 
