@@ -1,0 +1,210 @@
+#!/usr/bin/env bash
+# Usage: mutants.sh draw [SEED] | run
+set -u
+root=$(cd "$(dirname "$0")/../.." && pwd)
+table=$root/dv/mutants/mutants.tsv
+build=$(realpath -m "${BUILD:-build}")
+jobs=${JOBS:-$(($(nproc) / 2))}
+limit=${MUTANT_TIMEOUT:-300}
+
+read -r -d '' helper << 'EOF'
+import os, re, sys
+
+OPS = [("==", r"(?<![=!<>])==(?!=)", "!="), ("!=", r"!=(?!=)", "=="),
+       ("&&", r"&&", "||"), ("||", r"\|\|", "&&"),
+       ("&", r"(?<![&~])&(?!&)", "|"), ("|", r"(?<![|~])\|(?!\|)", "&"),
+       ("+", r"\+", "-"), ("-", r"-(?!>)", "+"),
+       ("<", r"(?<![<])<(?![<=])", "<="), (">=", r"(?<![>])>=", ">"),
+       ("~", r"~(?![&|^])", ""), ("!", r"!(?!=)", ""),
+       ("1'b1", r"(?<![\w'])1'b1(?!\w)", "1'b0"), ("1'b0", r"(?<![\w'])1'b0(?!\w)", "1'b1"),
+       ("^", r"(?<!~)\^(?!~)", "~^")]
+SKIP = re.compile(r"\s*(input|output|inout|localparam|parameter|integer|genvar|module|"
+                  r"endmodule|function|task|for\b|`)")
+DATA = re.compile(r"ldsp_(scalar|srf|agu|lsu_align|secded_\w+|sram_1p|v\w+|acc)\.v$")
+UNIT_TB = [(r"front/", "fetch"), (r"mem/", "lsu"), (r"vector/ldsp_(vmac|acc|vslot)", "vmac"),
+           (r"vector/", "vector"), (r"secded", "secded"), (r"fifo|bus/ldsp_axi", "axi"),
+           (r"common/", "common"), (r"apb", "apb")]
+TOP = {"decode": "scalar_bundles scalar_illegal", "issue": "scalar_hazard vec_hazard",
+       "scoreboard": "scalar_hazard vec_hazard", "fwd": "scalar_hazard vec_hazard",
+       "read_err": "scalar_ecc_srf vec_ecc", "scalar": "scalar_alu scalar_branch scalar_loops",
+       "srf": "scalar_alu scalar_ecc_srf", "commit": "scalar_exceptions scalar_loops scalar_irq",
+       "ctrl_regs": "mem_agu scalar_exceptions", "errctl": "scalar_ecc_srf scalar_ecc_fetch",
+       "errctl_count": "scalar_ecc_srf scalar_ecc_fetch"}
+
+def code(text):
+    # comments and part-selects are never mutated
+    text, out, depth = text.split("//")[0], "", 0
+    for ch in text:
+        depth += (ch == "[") - (ch == "]")
+        out += " " if depth or ch == "]" else ch
+    return out
+
+def sites(text):
+    masked = code(text)
+    return [(name, m, new) for name, pattern, new in OPS for m in re.finditer(pattern, masked)]
+
+def rows(path):
+    if not os.path.exists(path):
+        return []
+    return [l.rstrip("\n").split("\t") for l in open(path) if l[0].isdigit()]
+
+mode = sys.argv[1]
+if mode == "candidates":
+    for path in sorted(os.popen("find rtl -name '*.v' -not -path 'rtl/top/*'").read().split()):
+        unit = os.path.basename(path)[5:-2]
+        test = next((f"dv/unit/{tb}" for key, tb in UNIT_TB if re.search(key, path)),
+                    TOP.get(unit, ""))
+        kind = "data" if DATA.search(path) else "control"
+        # Reset tests are left out because every flop process has one and
+        # inverting it says nothing about the tests.
+        carry = False
+        for number, text in enumerate(open(path), 1):
+            text = text.rstrip("\n")
+            skip = carry or SKIP.match(text) or text.endswith("\\") or "(!rst_n)" in text
+            carry = bool(re.match(r"\s*(localparam|parameter)", text) or carry) and ";" not in text
+            if not skip and sites(text):
+                print("\t".join([path, str(number), kind, unit, test, text]))
+elif mode == "pick":
+    old = rows(sys.argv[2])
+    taken = {(r[2], r[6]) for r in old}
+    ident = max([int(r[0]) for r in old] + [0])
+    count, per_file = {"control": 0, "data": 0}, {}
+    for line in sys.stdin:
+        path, number, kind, unit, test, text = line.rstrip("\n").split("\t")
+        if count[kind] == 15 or per_file.get(path, 0) == 2 or (path, text) in taken:
+            continue
+        ident += 1
+        found = sites(text)
+        names = [name for name, _, _ in found]
+        name = next(OPS[(ident + k) % len(OPS)][0] for k in range(len(OPS))
+                    if OPS[(ident + k) % len(OPS)][0] in names)
+        choice = [s for s in found if s[0] == name]
+        _, match, new = choice[ident % len(choice)]
+        mutated = text[:match.start()] + new + text[match.end():]
+        status = "joined" if test.startswith("dv/unit") else "waiting"
+        print("\t".join([f"{ident:02d}", unit, path, number, kind,
+                         f"{name} -> {new or 'removed'}", text, mutated, test, status, ""]))
+        count[kind] += 1
+        per_file[path] = per_file.get(path, 0) + 1
+elif mode == "apply":
+    row = next(r for r in rows(sys.argv[2]) if r[0] == sys.argv[3])
+    target = os.path.join(sys.argv[4], row[2])
+    lines = open(target).read().split("\n") if os.path.exists(target) else []
+    hits = [i for i, l in enumerate(lines) if l == row[6]]
+    if not hits:
+        sys.exit(3)
+    at = min(hits, key=lambda i: abs(i + 1 - int(row[3])))
+    lines[at] = row[7]
+    open(target, "w").write("\n".join(lines))
+    print(row[8])
+EOF
+
+# seeded byte stream for shuf
+stream() {
+  openssl enc -aes-256-ctr -pass pass:"$1" -nosalt -pbkdf2 < /dev/zero 2> /dev/null
+}
+
+draw() {
+  local seed=$1
+  if [ -f "$table" ] && grep -qx "# seed $seed" "$table"; then
+    echo "seed $seed is already in the table" >&2
+    exit 1
+  fi
+  cd "$root" || exit 1
+  if [ ! -f "$table" ]; then
+    mkdir -p "$(dirname "$table")"
+    {
+      echo "# Deliberate test bugs. Each row is applied to a copy of the RTL, never to the product."
+      echo "# A joined row must be killed by its test (a unit testbench folder or top-level test names)."
+      echo "# A waiting row joins once its tests pass on the unmutated design."
+      echo "# A row is removed only when its mutant does not build or its line is gone."
+      echo "# Later draws only add rows, each draw under its own seed line."
+      printf 'id\tunit\tfile\tline\tclass\toperator\told\tnew\ttest\tstatus\tnote\n'
+    } > "$table"
+  fi
+  echo "# seed $seed" >> "$table"
+  /usr/bin/python3 -c "$helper" candidates | shuf --random-source=<(stream "$seed") \
+    | /usr/bin/python3 -c "$helper" pick "$table" >> "$table"
+}
+
+# one mutant in its own copy of the tree
+mutant() {
+  local id=$1 work=$build/mutants/$1 tests test bin status result=survived
+  SECONDS=0
+  rm -rf "$work"
+  mkdir -p "$work"
+  rsync -a --exclude /.git --exclude /build --exclude "/${build#"$root"/}" "$root/" "$work/tree/"
+  if ! tests=$(/usr/bin/python3 -c "$helper" apply "$table" "$id" "$work/tree"); then
+    echo "gone $id"
+    return
+  fi
+
+  for test in $tests; do
+    if [ "${test#dv/unit/}" != "$test" ]; then
+      bin=$work/${test##*/}
+      timeout "$limit" bash "$work/tree/$test/run.sh" "$bin" > "$bin.log" 2>&1
+      status=$?
+    else
+      bin=$work/tb
+      if [ ! -d "$bin" ]; then
+        (cd "$work/tree" && timeout "$limit" verilator --binary --timing --assert -Wno-fatal \
+          -Wno-lint -Wno-style -Wno-MULTIDRIVEN --x-initial unique --x-assign unique -O2 -j 2 \
+          --top-module ldsp_tb -f rtl/ldsp_core.f -f dv/ldsp_tb.f -Mdir "$bin" -o Vldsp_tb) \
+          > "$bin.log" 2>&1
+      fi
+      timeout "$limit" "$bin/Vldsp_tb" +TEST="$test" +verilator+rand+reset+2 > "$work/$test.log" 2>&1
+      status=$?
+      [ $status -eq 0 ] && ! grep -q "TEST $test PASS" "$work/$test.log" && status=1
+      grep -q "unknown test" "$work/$test.log" && status=127
+    fi
+
+    # no executable means the build failed
+    if ! find "$bin" -type f -perm -u+x -name 'V*' 2> /dev/null | grep -q .; then
+      result=no-build
+    elif [ $status -eq 124 ]; then
+      result=timeout
+    elif [ $status -eq 127 ]; then
+      result=no-test
+    elif [ $status -ne 0 ]; then
+      result=killed
+    fi
+    [ "$result" = survived ] || break
+  done
+  echo "$result $id ${SECONDS}s $test"
+}
+
+run() {
+  local out=$build/results/mutants.txt result id time test failed=0
+  mkdir -p "$build/results" "$build/mutants"
+  : > "$out"
+  if [ ! -f "$table" ]; then
+    echo "FAIL mutant_table" | tee -a "$out"
+    return 1
+  fi
+  export -f mutant
+  export helper table build root limit
+  awk -F'\t' '/^[0-9]/ && $10 != "joined" { print $10, $1, $9 }' "$table"
+
+  SECONDS=0
+  while read -r result id time test; do
+    echo "$result $id $time $test"
+    if [ "$result" = killed ]; then
+      echo "PASS mutant_$id" >> "$out"
+    else
+      echo "FAIL mutant_$id" >> "$out"
+      failed=1
+    fi
+  done < <(awk -F'\t' '/^[0-9]/ && $10 == "joined" { print $1 }' "$table" \
+    | xargs -P "$jobs" -n 1 bash -c 'mutant "$0"')
+  echo "mutants done in ${SECONDS}s"
+  return $failed
+}
+
+case ${1:-} in
+  draw) draw "${2:-loughor-mutants-1}" ;;
+  run) run ;;
+  *)
+    echo "usage: $0 draw [SEED] | run" >&2
+    exit 2
+    ;;
+esac
