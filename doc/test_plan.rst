@@ -36,7 +36,7 @@ Status
    * - Unit testbenches
      - fetch, lsu, vmac, secded, axi, dma, apb and common
    * - Kernel tests against NumPy
-     - not written yet
+     - inputs and expected outputs written, programs not yet
    * - Target measurements
      - branch penalty and DMA wait only
    * - Upset campaign
@@ -139,7 +139,9 @@ Kernels against NumPy
 
 A 32-tap complex FIR over 512 samples, a radix-4 FFT and dot products run
 from the data TCM, and the results are compared with NumPy using the
-specified saturation and convergent rounding. Not written yet.
+specified saturation and convergent rounding. ``dv/scripts/kernels.py``
+computes the inputs and expected outputs with NumPy into ``dv/tests/cases``.
+The kernel programs are not written yet.
 
 Target measurements
 -------------------
