@@ -86,10 +86,15 @@ module ldsp_axi_sva #(
   ));
 
   // QUIET DURING RESET
+  // A reset held from time zero has no falling edge, so the flops are only cleared by the
+  // first clock edge inside it. Check from the second reset cycle on.
+  logic reset_seen_q = 1'b0;
+  always @(posedge clk) reset_seen_q <= !rst_n;
+
   a_reset_quiet :
   assert property (@(posedge clk)
-    !rst_n |-> !s_axi_arready && !s_axi_awready && !s_axi_wready && !s_axi_rvalid
-      && !s_axi_bvalid);
+    !rst_n && reset_seen_q |-> !s_axi_arready && !s_axi_awready && !s_axi_wready
+      && !s_axi_rvalid && !s_axi_bvalid);
 
   // READ BURST TRACKING
   logic [7:0] ar_len_q[$];
