@@ -1,11 +1,11 @@
 #!/usr/bin/env bash
-# Usage: mutants.sh draw [SEED] | run
+# Usage: mutants.sh draw [SEED] | run [ID...]
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 build=$(realpath -m "${BUILD:-build}")
 jobs=${JOBS:-$(($(nproc) / 2))}
-limit=${MUTANT_TIMEOUT:-300}
+limit=${MUTANT_TIMEOUT:-900}
 
 read -r -d '' helper << 'EOF'
 import os, re, sys
@@ -150,7 +150,7 @@ mutant() {
         (cd "$work/tree" && timeout "$limit" verilator --binary --timing --assert -Wno-fatal \
           -Wno-lint -Wno-style -Wno-MULTIDRIVEN --x-initial unique --x-assign unique -O2 -j 2 \
           --top-module ldsp_tb -f rtl/ldsp_core.f -f dv/ldsp_tb.f -Mdir "$bin" -o Vldsp_tb) \
-          > "$bin.log" 2>&1
+          > "$bin.log" 2>&1 || [ $? -ne 124 ] || { result=timeout; break; }
       fi
       timeout "$limit" "$bin/Vldsp_tb" +TEST="$test" +verilator+rand+reset+2 > "$work/$test.log" 2>&1
       status=$?
@@ -158,11 +158,11 @@ mutant() {
       grep -q "unknown test" "$work/$test.log" && status=127
     fi
 
-    # no executable means the build failed
-    if ! find "$bin" -type f -perm -u+x -name 'V*' 2> /dev/null | grep -q .; then
-      result=no-build
-    elif [ $status -eq 124 ]; then
+    # classify, a missing executable meaning a failed build
+    if [ $status -eq 124 ]; then
       result=timeout
+    elif ! find "$bin" -type f -perm -u+x -name 'V*' 2> /dev/null | grep -q .; then
+      result=no-build
     elif [ $status -eq 127 ]; then
       result=no-test
     elif [ $status -ne 0 ]; then
@@ -194,7 +194,7 @@ run() {
       echo "FAIL mutant_$id" >> "$out"
       failed=1
     fi
-  done < <(awk -F'\t' '/^[0-9]/ && $10 == "joined" { print $1 }' "$table" \
+  done < <(awk -F'\t' -v only=" $* " '/^[0-9]/ && $10 == "joined" && (only == "  " || index(only, " " $1 " ")) { print $1 }' "$table" \
     | xargs -P "$jobs" -n 1 bash -c 'mutant "$0"')
   echo "mutants done in ${SECONDS}s"
   return $failed
@@ -202,9 +202,12 @@ run() {
 
 case ${1:-} in
   draw) draw "${2:-loughor-mutants-1}" ;;
-  run) run ;;
+  run)
+    shift
+    run "$@"
+    ;;
   *)
-    echo "usage: $0 draw [SEED] | run" >&2
+    echo "usage: $0 draw [SEED] | run [ID...]" >&2
     exit 2
     ;;
 esac

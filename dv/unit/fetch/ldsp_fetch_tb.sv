@@ -673,6 +673,19 @@ module ldsp_fetch_tb;
     total = 0;
   endtask
 
+  // RESET STATE
+  // This run comes straight out of reset with no squash, so a branch copies
+  // the reset loop counts into fetch. Single-syllable bundles up to the top
+  // make one of them end exactly at address 0, the reset loop end.
+  task automatic test_reset_state();
+    int pc = 32'h7fc0;
+    for (int index = 0; index < 16; index++) emit(pc, 1);
+    flush_image();
+    act_every[0] = branch_to(32'h7fc0);
+    run_bundles(40);
+    act_every.delete();
+  endtask
+
   // SEQUENTIAL STREAMS
   task automatic test_sequential();
     for (int shape = 0; shape < 3; shape++) begin
@@ -1015,6 +1028,8 @@ module ldsp_fetch_tb;
     rst_n = 1'b1;
     cm_fetch_en = 1'b1;
 
+    test_reset_state();
+    $display("reset state done: errors %0d", errors);
     timed = 1'b1;
     test_sequential();
     $display("sequential done: %0d bundles timed, errors %0d", timed_bundles, errors);
