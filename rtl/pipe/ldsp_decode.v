@@ -265,6 +265,7 @@ module ldsp_decode (
   reg vwr_clash;
   integer a;
   integer b;
+  integer word;
 
   always @* begin
     swr_live = swr_use & {slot_present[LDSP_SLOT_VA], slot_present[LDSP_SLOT_LS],
@@ -332,13 +333,13 @@ module ldsp_decode (
     ecc_syn = 8'd0;
     ecc_addr = 12'd0;
     ecc_found = 1'b0;
-    for (a = 0; a < NWORDS; a = a + 1) begin
-      if (!ecc_found && (a < fe_cw_n_d) && (word_ce[a] || word_ue[a])) begin
+    for (word = 0; word < NWORDS; word = word + 1) begin
+      if (!ecc_found && (word < fe_cw_n_d) && (word_ce[word] || word_ue[word])) begin
         ecc_found = 1'b1;
-        ecc_ce = word_ce[a];
-        ecc_ue = word_ue[a];
-        ecc_syn = word_syn[8*a+:8];
-        ecc_addr = fe_cw_addr_d[12*a+:12];
+        ecc_ce = word_ce[word];
+        ecc_ue = word_ue[word];
+        ecc_syn = word_syn[8*word+:8];
+        ecc_addr = fe_cw_addr_d[12*word+:12];
       end
     end
   end

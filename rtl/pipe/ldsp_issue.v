@@ -156,8 +156,8 @@ module ldsp_issue (
   localparam [1:0] VPORT_LOAD = 2'd1;
   localparam [1:0] VPORT_RDO = 2'd2;
 
-
   integer k;
+  integer m;
 
   // D TO R PARITY
   wire dec_par_bad = ^{
@@ -386,8 +386,8 @@ module ldsp_issue (
   reg [NVRD-1:0] vleave_r;
 
   always @* begin
-    for (k = 0; k < NSRD; k = k + 1) sleave_r[k] = iss_v_c && (iss_tag_c == stag_r[3*k+:3]);
-    for (k = 0; k < NVRD; k = k + 1) vleave_r[k] = iss_v_c && (iss_tag_c == vtag_r[3*k+:3]);
+    for (m = 0; m < NSRD; m = m + 1) sleave_r[m] = iss_v_c && (iss_tag_c == stag_r[3*m+:3]);
+    for (m = 0; m < NVRD; m = m + 1) vleave_r[m] = iss_v_c && (iss_tag_c == vtag_r[3*m+:3]);
   end
 
   assign iss_stall_r = dec_v_r && ((|swait_r) || (|vwait_r));

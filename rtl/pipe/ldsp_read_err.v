@@ -45,6 +45,7 @@ module ldsp_read_err (
   };
 
   integer k;
+  integer port;
   integer g;
   reg found;
 
@@ -79,17 +80,17 @@ module ldsp_read_err (
     iss_verr_syn_r = 7'd0;
     iss_verr_slot_r = 2'd0;
     vfound = 1'b0;
-    for (k = 0; k < NVRD; k = k + 1) begin
+    for (port = 0; port < NVRD; port = port + 1) begin
       for (g = 0; g < GRAN; g = g + 1) begin
-        if (!vfound && dec_vrd_en_r[k] && !iss_vbusy_r[k] &&
-            (vrf_rce[GRAN*k+g] || vrf_rue[GRAN*k+g])) begin
+        if (!vfound && dec_vrd_en_r[port] && !iss_vbusy_r[port] &&
+            (vrf_rce[GRAN*port+g] || vrf_rue[GRAN*port+g])) begin
           vfound = 1'b1;
-          iss_verr_ce_r = vrf_rce[GRAN*k+g];
-          iss_verr_ue_r = vrf_rue[GRAN*k+g];
-          iss_verr_idx_r = dec_vrd_idx_r[4*k+:4];
+          iss_verr_ce_r = vrf_rce[GRAN*port+g];
+          iss_verr_ue_r = vrf_rue[GRAN*port+g];
+          iss_verr_idx_r = dec_vrd_idx_r[4*port+:4];
           iss_verr_gran_r = g[2:0];
-          iss_verr_syn_r = vrf_rsyn[CHK_W*(GRAN*k+g)+:CHK_W];
-          iss_verr_slot_r = VRD_SLOT[2*k+:2];
+          iss_verr_syn_r = vrf_rsyn[CHK_W*(GRAN*port+g)+:CHK_W];
+          iss_verr_slot_r = VRD_SLOT[2*port+:2];
         end
       end
     end
