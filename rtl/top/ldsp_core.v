@@ -409,10 +409,11 @@ module ldsp_core #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // PROGRAM TCM AND FETCH
-  // Repair and scrubber requesters are not built, so their ports are idle.
   wire          pt_poison_ev;
   wire [  14:0] pt_poison_addr;
   wire [   7:0] pt_poison_syn;
+
+  // Repair and scrubber requesters are not built, so their ports are idle.
   /* verilator lint_off UNUSEDSIGNAL */
   wire          pt_rep_gnt;
   wire          pt_scr_gnt;
@@ -905,6 +906,7 @@ module ldsp_core #(
   );
 
   // DATA TCM
+  // Idle repair and scrubber ports, as on the program TCM.
   /* verilator lint_off UNUSEDSIGNAL */
   wire dt_rep_gnt;
   wire dt_scr_gnt;
