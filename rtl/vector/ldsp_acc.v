@@ -26,9 +26,8 @@ module ldsp_acc (
 
   wire [LDSP_LANES*LDSP_CHK40_W-1:0] write_check;
 
-  integer word;
-
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : write_lanes
+    integer word;
     if (!rst_n) begin
       for (word = 0; word < WORDS; word = word + 1) begin
         acc_mem_q[word] <= {LDSP_ACC_CODE_W{1'b0}};

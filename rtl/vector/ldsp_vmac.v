@@ -66,12 +66,11 @@ module ldsp_vmac (
   localparam integer TERM_W = 2 * LDSP_LANE_W + 1;
   localparam integer CHK_W = LDSP_CHK40_W;
 
-  integer                  lane;
 
   // E1 REGISTER
-  wire                     vm_v_e1;
-  wire    [SYL_HELD_W-1:0] vm_syl_e1;
-  wire                     vm_perr_e1;
+  wire                  vm_v_e1;
+  wire [SYL_HELD_W-1:0] vm_syl_e1;
+  wire                  vm_perr_e1;
 
   ldsp_vslot_e1 u_e1 (
       .clk         (clk),
@@ -165,7 +164,8 @@ module ldsp_vmac (
   assign va_e1        = iss_vop_e1[0*LDSP_VLEN+:LDSP_VLEN];
   assign vb_e1        = iss_vop_e1[1*LDSP_VLEN+:LDSP_VLEN];
 
-  always @(*) begin
+  always @(*) begin : route_operands
+    integer lane;
     for (lane = 0; lane < LDSP_LANES; lane = lane + 1) begin
       if (!broadcast_e1) begin
         vb_sel_e1[lane*LDSP_LANE_W+:LDSP_LANE_W] = vb_e1[lane*LDSP_LANE_W+:LDSP_LANE_W];
@@ -221,22 +221,22 @@ module ldsp_vmac (
   // COMPLEX PAIRING
   // Real parts subtract ai*bi unless vb is conjugated. Imaginary parts add
   // ar*bi to ai*br, or subtract it for the conjugate.
-  wire                            complex_e2;
-  wire                            imag_e2;
-  wire                            pair_sub_e2;
-  reg     [LDSP_LANES*TERM_W-1:0] term_e2;
-  reg     [           TERM_W-1:0] product_even;
-  reg     [           TERM_W-1:0] product_odd;
-  reg     [           TERM_W-1:0] pair_first;
-  reg     [           TERM_W-1:0] pair_second;
-  reg     [           TERM_W-1:0] pair_result;
-  integer                         pair;
+  wire                         complex_e2;
+  wire                         imag_e2;
+  wire                         pair_sub_e2;
+  reg  [LDSP_LANES*TERM_W-1:0] term_e2;
+  reg  [           TERM_W-1:0] product_even;
+  reg  [           TERM_W-1:0] product_odd;
+  reg  [           TERM_W-1:0] pair_first;
+  reg  [           TERM_W-1:0] pair_second;
+  reg  [           TERM_W-1:0] pair_result;
 
   assign complex_e2  = vm_ctl_e2[CTL_CPLX];
   assign imag_e2     = vm_ctl_e2[CTL_IMAG];
   assign pair_sub_e2 = imag_e2 ? vm_ctl_e2[CTL_CONJ] : !vm_ctl_e2[CTL_CONJ];
 
-  always @(*) begin
+  always @(*) begin : pair_terms
+    integer pair;
     for (pair = 0; pair < LDSP_LANES / 2; pair = pair + 1) begin
       product_even = {product_e2[(2*pair)*32+31], product_e2[(2*pair)*32+:32]};
       product_odd = {product_e2[(2*pair+1)*32+31], product_e2[(2*pair+1)*32+:32]};
@@ -277,7 +277,8 @@ module ldsp_vmac (
   reg [LDSP_LANES-1:0] active_e2;
   reg [LDSP_LANES-1:0] used_e2;
 
-  always @(*) begin
+  always @(*) begin : lane_use
+    integer lane;
     for (lane = 0; lane < LDSP_LANES; lane = lane + 1) begin
       active_e2[lane] = vm_ctl_e2[CTL_WR] && (!complex_e2 || (lane[0] == imag_e2));
       used_e2[lane]   = from_file_e2 && (!active_e2[lane] || vm_ctl_e2[CTL_ADD]);
@@ -296,7 +297,8 @@ module ldsp_vmac (
   assign lane_ce_e2 = acc_rce & used_e2;
   assign lane_ue_e2 = acc_rue & used_e2;
 
-  always @(*) begin
+  always @(*) begin : error_select
+    integer lane;
     ue_found    = 1'b0;
     ce_found    = 1'b0;
     err_lane_e2 = 4'd0;

@@ -16,12 +16,9 @@ module ldsp_vperm (
   localparam integer GROUP_LANES = LDSP_LANES / GROUPS;
   localparam integer GROUP_SUM_W = LDSP_LANE_W + 2;
 
-  integer lane;
-  integer group;
-  integer member;
-
   // SHUFFLE
-  always @(*) begin
+  always @(*) begin : shuffle
+    integer lane;
     for (lane = 0; lane < LDSP_LANES; lane = lane + 1) begin
       perm_shuffle_e1[lane*LDSP_LANE_W+:LDSP_LANE_W] =
           perm_va_e1[perm_vb_e1[lane*LDSP_LANE_W+:4]*LDSP_LANE_W+:LDSP_LANE_W];
@@ -37,7 +34,9 @@ module ldsp_vperm (
   reg [LDSP_LANE_W-1:0] group_min;
   reg [GROUP_SUM_W-1:0] group_sum;
 
-  always @(*) begin
+  always @(*) begin : group_reduce
+    integer group;
+    integer member;
     for (group = 0; group < GROUPS; group = group + 1) begin
       group_sum = {GROUP_SUM_W{1'b0}};
       group_max = perm_va_e1[group*GROUP_LANES*LDSP_LANE_W+:LDSP_LANE_W];

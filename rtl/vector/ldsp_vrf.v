@@ -25,31 +25,45 @@ module ldsp_vrf (
 
   // CODE WORDS
   // Entry reg*8+granule holds {check, data}, so the index matches the error log.
-  reg [CODE_W-1:0] vrf_mem_q[0:WORDS-1];
+  reg  [                                CODE_W-1:0] vrf_mem_q   [0:WORDS-1];
 
   wire [WRITE_PORTS*LDSP_GRANULES*LDSP_CHK32_W-1:0] write_check;
 
-  integer port;
-  integer granule;
-  integer word;
+  // WRITE SELECT
+  // Port 1 takes precedence if both ports name one register.
+  wire [                                 WORDS-1:0] word_we;
+  wire [                          WORDS*CODE_W-1:0] word_code;
 
-  // Port 1 is written last, so it wins if both ports name one register.
-  always @(posedge clk or negedge rst_n) begin
+  genvar gw;
+  generate
+    for (gw = 0; gw < WORDS; gw = gw + 1) begin : g_word
+      localparam integer REG = gw / LDSP_GRANULES;
+      localparam integer GRAN = gw % LDSP_GRANULES;
+      wire hit0;
+      wire hit1;
+
+      assign hit0 = vrf_we[0] && (vrf_waddr[0+:LDSP_VREG_IDX_W] == REG[LDSP_VREG_IDX_W-1:0]);
+      assign hit1 = vrf_we[1] && (vrf_waddr[LDSP_VREG_IDX_W+:LDSP_VREG_IDX_W] == REG[LDSP_VREG_IDX_W-1:0]);
+      assign word_we[gw] = hit0 || hit1;
+      assign word_code[gw*CODE_W+:CODE_W] = hit1 ? {
+        write_check[(LDSP_GRANULES+GRAN)*LDSP_CHK32_W+:LDSP_CHK32_W],
+        vrf_wdata[LDSP_VLEN+GRAN*LDSP_DWORD_W+:LDSP_DWORD_W]
+      } : {
+        write_check[GRAN*LDSP_CHK32_W+:LDSP_CHK32_W], vrf_wdata[GRAN*LDSP_DWORD_W+:LDSP_DWORD_W]
+      };
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin : write_words
+    integer word;
     if (!rst_n) begin
       for (word = 0; word < WORDS; word = word + 1) begin
         vrf_mem_q[word] <= {CODE_W{1'b0}};
       end
     end else begin
-      for (port = 0; port < WRITE_PORTS; port = port + 1) begin
-        if (vrf_we[port]) begin
-          for (granule = 0; granule < LDSP_GRANULES; granule = granule + 1) begin
-            vrf_mem_q[{
-              vrf_waddr[port*LDSP_VREG_IDX_W+:LDSP_VREG_IDX_W], granule[2:0]
-            }] <= {
-              write_check[(port*LDSP_GRANULES+granule)*LDSP_CHK32_W+:LDSP_CHK32_W],
-              vrf_wdata[port*LDSP_VLEN+granule*LDSP_DWORD_W+:LDSP_DWORD_W]
-            };
-          end
+      for (word = 0; word < WORDS; word = word + 1) begin
+        if (word_we[word]) begin
+          vrf_mem_q[word] <= word_code[word*CODE_W+:CODE_W];
         end
       end
     end

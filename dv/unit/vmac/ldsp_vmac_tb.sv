@@ -364,6 +364,8 @@ module ldsp_vmac_tb;
   // C STAGE CHECK
   task automatic check_commit(stage_t stage);
     expect_t expected;
+    logic signed [39:0] seen_acc;
+    logic signed [15:0] seen_lane;
     expected = execute(stage.syl, stage.va, stage.vb);
     commits++;
     if (vm_acc_we_c !== expected.acc_we) begin
@@ -374,9 +376,10 @@ module ldsp_vmac_tb;
                        expected.acc_idx));
       end
       for (int i = 0; i < 16; i++) begin
-        if (vm_acc_data_c[i*40+:40] !== expected.acc[i][39:0]) begin
+        seen_acc = vm_acc_data_c[i*40+:40];
+        if (seen_acc !== expected.acc[i][39:0]) begin
           fail($sformatf("op %0d opcode %0h lane %0d acc %0d expected %0d", stage.id,
-                         stage.syl[28:23], i, $signed(vm_acc_data_c[i*40+:40]), expected.acc[i]));
+                         stage.syl[28:23], i, seen_acc, expected.acc[i]));
         end
       end
     end
@@ -390,10 +393,11 @@ module ldsp_vmac_tb;
                        expected.vrd_idx));
       end
       for (int i = 0; i < 16; i++) begin
-        if (vm_vrd_data_c[i*16+:16] !== expected.vrd[i][15:0]) begin
+        seen_lane = vm_vrd_data_c[i*16+:16];
+        if (seen_lane !== expected.vrd[i][15:0]) begin
           fail($sformatf("op %0d read-out lane %0d shift %0d acc %0d: %0d expected %0d",
                          stage.id, i, stage.syl[5:0], model_acc[stage.syl[22:21]][i],
-                         $signed(vm_vrd_data_c[i*16+:16]), expected.vrd[i]));
+                         seen_lane, expected.vrd[i]));
         end
       end
     end
