@@ -195,9 +195,11 @@ Corner cases of the requirements
        written yet.
    * - A sub-word store straddling two banks whose read-modify-write finds
        one word uncorrectable
-     - An SH whose two bytes lie in two words, one made uncorrectable after
-       the store's check read. One word is written with poison and the other
-       normally, ERRIRQ is set and the log names the poisoned word. Not
+     - Scalar stores are aligned, so here the case is a VST at an odd
+       halfword, whose first and last words are partial and lie in two
+       banks. One of them is made uncorrectable after the store's check read.
+       That word is written with poison and the other normally, ERRIRQ is set
+       and the log names the poisoned word. Not
        written yet at top level.
    * - A second upset during a replay
      - Flip a second bit in the same word between detection and the repair
