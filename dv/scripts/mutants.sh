@@ -96,7 +96,7 @@ elif mode == "apply":
     at = min(hits, key=lambda i: abs(i + 1 - int(row[3])))
     lines[at] = row[7]
     open(target, "w").write("\n".join(lines))
-    print(row[8])
+    print(row[9], row[8])
 EOF
 
 # seeded byte stream for shuf
@@ -117,6 +117,7 @@ draw() {
       echo "# Deliberate test bugs. Each row is applied to a copy of the RTL, never to the product."
       echo "# A joined row must be killed by its test (a unit testbench folder or top-level test names)."
       echo "# A waiting row joins once its tests pass on the unmutated design."
+      echo "# An equivalent row is proved again on every run by its own eqy file (mutant_<id>.eqy)."
       echo "# A row is removed only when its mutant does not build or its line is gone."
       echo "# Later draws only add rows, each draw under its own seed line."
       printf 'id\tunit\tfile\tline\tclass\toperator\told\tnew\ttest\tstatus\tnote\n'
@@ -138,6 +139,19 @@ mutant() {
     echo "gone $id"
     return
   fi
+
+  # proof of an equivalent mutant
+  if [ "${tests%% *}" = equivalent ]; then
+    ln -s "$root" "$work/gold"
+    ln -s tree "$work/gate"
+    if (cd "$work" && timeout "$limit" eqy -f -j 2 "$root/dv/mutants/mutant_$id.eqy") > "$work/eqy.log" 2>&1; then
+      echo "equivalent $id ${SECONDS}s eqy"
+    else
+      echo "unproved $id ${SECONDS}s eqy"
+    fi
+    return
+  fi
+  tests=${tests#* }
 
   for test in $tests; do
     if [ "${test#dv/unit/}" != "$test" ]; then
@@ -183,18 +197,18 @@ run() {
   fi
   export -f mutant
   export helper table build root limit
-  awk -F'\t' '/^[0-9]/ && $10 != "joined" { print $10, $1, $9 }' "$table"
+  awk -F'\t' '/^[0-9]/ && $10 !~ /joined|equivalent/ { print $10, $1, $9 }' "$table"
 
   SECONDS=0
   while read -r result id time test; do
     echo "$result $id $time $test"
-    if [ "$result" = killed ]; then
+    if [ "$result" = killed ] || [ "$result" = equivalent ]; then
       echo "PASS mutant_$id" >> "$out"
     else
       echo "FAIL mutant_$id" >> "$out"
       failed=1
     fi
-  done < <(awk -F'\t' -v only=" $* " '/^[0-9]/ && $10 == "joined" && (only == "  " || index(only, " " $1 " ")) { print $1 }' "$table" \
+  done < <(awk -F'\t' -v only=" $* " '/^[0-9]/ && $10 ~ /joined|equivalent/ && (only == "  " || index(only, " " $1 " ")) { print $1 }' "$table" \
     | xargs -P "$jobs" -n 1 bash -c 'mutant "$0"')
   echo "mutants done in ${SECONDS}s"
   return $failed
