@@ -80,8 +80,7 @@ module ldsp_vmac_sva (
 
   // READ ERRORS
   a_error_needs_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (vm_aerr_ce_c || vm_aerr_ue_c) |-> vm_v_c);
+  assert property (@(posedge clk) disable iff (!rst_n) (vm_aerr_ce_c || vm_aerr_ue_c) |-> vm_v_c);
 
   a_error_one_kind :
   assert property (@(posedge clk) disable iff (!rst_n) !(vm_aerr_ce_c && vm_aerr_ue_c));

@@ -63,14 +63,14 @@ module ldsp_vector_tb;
   );
 
   // VECTOR REGISTER FILE
-  logic [   5*4-1:0] vrf_raddr;
-  logic [ 5*256-1:0] vrf_rdata;
-  logic [   5*8-1:0] vrf_rce;
-  logic [   5*8-1:0] vrf_rue;
-  logic [ 5*8*7-1:0] vrf_rsyn;
-  logic [       1:0] vrf_we;
-  logic [     2*4-1:0] vrf_waddr;
-  logic [ 2*256-1:0] vrf_wdata;
+  logic [  5*4-1:0] vrf_raddr;
+  logic [5*256-1:0] vrf_rdata;
+  logic [  5*8-1:0] vrf_rce;
+  logic [  5*8-1:0] vrf_rue;
+  logic [5*8*7-1:0] vrf_rsyn;
+  logic [      1:0] vrf_we;
+  logic [  2*4-1:0] vrf_waddr;
+  logic [2*256-1:0] vrf_wdata;
 
   ldsp_vrf u_vrf (
       .clk      (clk),
@@ -134,26 +134,26 @@ module ldsp_vector_tb;
       a = lane_of(va, i);
       b = lane_of(vb, i);
       case (opcode)
-        6'h01: result.vector[i*16+:16] = 16'(a + b);
-        6'h02: result.vector[i*16+:16] = 16'(a - b);
-        6'h03: result.vector[i*16+:16] = sat16(a + b);
-        6'h04: result.vector[i*16+:16] = sat16(a - b);
-        6'h05: result.vector[i*16+:16] = 16'(a * (1 << imm));
-        6'h06: result.vector[i*16+:16] = 16'((a & 32'hffff) / (1 << imm));
-        6'h07: result.vector[i*16+:16] = 16'(a >>> imm);
-        6'h08: result.vector[i*16+:16] = 16'(a & b);
-        6'h09: result.vector[i*16+:16] = 16'(a | b);
-        6'h0a: result.vector[i*16+:16] = 16'(a ^ b);
-        6'h0b: result.vector[i*16+:16] = 16'((a < b) ? a : b);
-        6'h0c: result.vector[i*16+:16] = 16'((a > b) ? a : b);
-        6'h10: mask[i] = (a == b);
-        6'h11: mask[i] = (a < b);
-        6'h12: mask[i] = (a <= b);
-        6'h14: result.vector[i*16+:16] = rs[i] ? 16'(a) : 16'(b);
-        6'h1c: result.vector[i*16+:16] = va[(vb[i*16+:16]%16)*16+:16];
-        6'h1d: result.vector[i*16+:16] = rs[15:0];
-        6'h1f: result.vector[i*16+:16] = (i == imm) ? rs[15:0] : 16'(a);
-        6'h20: result.vector[i*16+:16] = 16'(a);
+        6'h01:   result.vector[i*16+:16] = 16'(a + b);
+        6'h02:   result.vector[i*16+:16] = 16'(a - b);
+        6'h03:   result.vector[i*16+:16] = sat16(a + b);
+        6'h04:   result.vector[i*16+:16] = sat16(a - b);
+        6'h05:   result.vector[i*16+:16] = 16'(a * (1 << imm));
+        6'h06:   result.vector[i*16+:16] = 16'((a & 32'hffff) / (1 << imm));
+        6'h07:   result.vector[i*16+:16] = 16'(a >>> imm);
+        6'h08:   result.vector[i*16+:16] = 16'(a & b);
+        6'h09:   result.vector[i*16+:16] = 16'(a | b);
+        6'h0a:   result.vector[i*16+:16] = 16'(a ^ b);
+        6'h0b:   result.vector[i*16+:16] = 16'((a < b) ? a : b);
+        6'h0c:   result.vector[i*16+:16] = 16'((a > b) ? a : b);
+        6'h10:   mask[i] = (a == b);
+        6'h11:   mask[i] = (a < b);
+        6'h12:   mask[i] = (a <= b);
+        6'h14:   result.vector[i*16+:16] = rs[i] ? 16'(a) : 16'(b);
+        6'h1c:   result.vector[i*16+:16] = va[(vb[i*16+:16]%16)*16+:16];
+        6'h1d:   result.vector[i*16+:16] = rs[15:0];
+        6'h1f:   result.vector[i*16+:16] = (i == imm) ? rs[15:0] : 16'(a);
+        6'h20:   result.vector[i*16+:16] = 16'(a);
         default: ;
       endcase
     end
@@ -204,12 +204,38 @@ module ldsp_vector_tb;
   stage_t st_e3;
   stage_t st_c;
 
-  int opcodes[25] = '{6'h00, 6'h01, 6'h02, 6'h03, 6'h04, 6'h05, 6'h06, 6'h07, 6'h08, 6'h09,
-                      6'h0a, 6'h0b, 6'h0c, 6'h10, 6'h11, 6'h12, 6'h14, 6'h18, 6'h19, 6'h1a,
-                      6'h1c, 6'h1d, 6'h1e, 6'h1f, 6'h20};
+  int opcodes[25] = '{
+      6'h00,
+      6'h01,
+      6'h02,
+      6'h03,
+      6'h04,
+      6'h05,
+      6'h06,
+      6'h07,
+      6'h08,
+      6'h09,
+      6'h0a,
+      6'h0b,
+      6'h0c,
+      6'h10,
+      6'h11,
+      6'h12,
+      6'h14,
+      6'h18,
+      6'h19,
+      6'h1a,
+      6'h1c,
+      6'h1d,
+      6'h1e,
+      6'h1f,
+      6'h20
+  };
 
   function automatic logic [15:0] random_lane();
-    case ($urandom_range(0, 7))
+    case ($urandom_range(
+        0, 7
+    ))
       0: return 16'h8000;
       1: return 16'h7fff;
       2: return 16'h0000;
@@ -245,24 +271,33 @@ module ldsp_vector_tb;
       expected.scalar_we = 0;
     end
     if (vector_we !== expected.vector_we || scalar_we !== expected.scalar_we) begin
-      fail($sformatf("%s opcode %h write enables %b%b expected %b%b", where, stage.syl[28:23],
-                     vector_we, scalar_we, expected.vector_we, expected.scalar_we));
+      fail($sformatf(
+           "%s opcode %h write enables %b%b expected %b%b",
+           where,
+           stage.syl[28:23],
+           vector_we,
+           scalar_we,
+           expected.vector_we,
+           expected.scalar_we
+           ));
       return;
     end
     if (expected.vector_we) begin
       checks++;
       if (vector_idx !== stage.syl[22:19]) fail($sformatf("%s vector index", where));
       if (vector !== expected.vector) begin
-        fail($sformatf("%s opcode %h vector %h expected %h", where, stage.syl[28:23], vector,
-                       expected.vector));
+        fail($sformatf(
+             "%s opcode %h vector %h expected %h", where, stage.syl[28:23], vector, expected.vector
+             ));
       end
     end
     if (expected.scalar_we) begin
       checks++;
       if (scalar_idx !== stage.syl[10:6]) fail($sformatf("%s scalar index", where));
       if (scalar !== expected.scalar) begin
-        fail($sformatf("%s opcode %h scalar %h expected %h", where, stage.syl[28:23], scalar,
-                       expected.scalar));
+        fail($sformatf(
+             "%s opcode %h scalar %h expected %h", where, stage.syl[28:23], scalar, expected.scalar
+             ));
       end
     end
   endtask
@@ -340,18 +375,30 @@ module ldsp_vector_tb;
         expected_ue = (vrf_raddr[port*4+:4] == 4'(flip_reg)) && (gran == flip_gran) && expect_ue;
         checks++;
         if (vrf_rce[port*8+gran] !== expected_ce || vrf_rue[port*8+gran] !== expected_ue) begin
-          fail($sformatf("vrf port %0d reg %0d granule %0d ce %b ue %b", port,
-                         vrf_raddr[port*4+:4], gran, vrf_rce[port*8+gran], vrf_rue[port*8+gran]));
+          fail($sformatf(
+               "vrf port %0d reg %0d granule %0d ce %b ue %b",
+               port,
+               vrf_raddr[port*4+:4],
+               gran,
+               vrf_rce[port*8+gran],
+               vrf_rue[port*8+gran]
+               ));
         end else if ((expected_ce || expected_ue) &&
                      vrf_rsyn[(port*8+gran)*7+:7] !== syndrome) begin
-          fail($sformatf("vrf port %0d syndrome %h expected %h", port,
-                         vrf_rsyn[(port*8+gran)*7+:7], syndrome));
+          fail($sformatf(
+               "vrf port %0d syndrome %h expected %h", port, vrf_rsyn[(port*8+gran)*7+:7], syndrome
+               ));
         end
         if (!expected_ue &&
             vrf_rdata[port*256+gran*32+:32] !== vrf_model[vrf_raddr[port*4+:4]][gran*32+:32]) begin
-          fail($sformatf("vrf port %0d reg %0d granule %0d data %h expected %h", port,
-                         vrf_raddr[port*4+:4], gran, vrf_rdata[port*256+gran*32+:32],
-                         vrf_model[vrf_raddr[port*4+:4]][gran*32+:32]));
+          fail($sformatf(
+               "vrf port %0d reg %0d granule %0d data %h expected %h",
+               port,
+               vrf_raddr[port*4+:4],
+               gran,
+               vrf_rdata[port*256+gran*32+:32],
+               vrf_model[vrf_raddr[port*4+:4]][gran*32+:32]
+               ));
         end
       end
     end
@@ -387,7 +434,7 @@ module ldsp_vector_tb;
     // Single flips in every bit of a granule, then double flips
     for (int bit_index = 0; bit_index < 39; bit_index++) begin
       reg_a = $urandom_range(0, 15);
-      gran  = $urandom_range(0, 7);
+      gran = $urandom_range(0, 7);
       u_vrf.vrf_mem_q[reg_a*8+gran][bit_index] = ~u_vrf.vrf_mem_q[reg_a*8+gran][bit_index];
       @(negedge clk);
       cycles++;
@@ -399,7 +446,7 @@ module ldsp_vector_tb;
     end
     for (int iteration = 0; iteration < 200; iteration++) begin
       reg_b = $urandom_range(0, 15);
-      gran  = $urandom_range(0, 7);
+      gran = $urandom_range(0, 7);
       bit_a = $urandom_range(0, 37);
       bit_b = $urandom_range(bit_a + 1, 38);
       u_vrf.vrf_mem_q[reg_b*8+gran][bit_a] = ~u_vrf.vrf_mem_q[reg_b*8+gran][bit_a];

@@ -148,12 +148,12 @@ module ldsp_vmac_tb;
     bit conj;
     longint b[16];
     longint ar, ai, br, bi, real_part, imag_part, product;
-    opcode    = int'(syl[28:23]);
-    acc       = int'(syl[22:21]);
-    broadcast = syl[12];
-    lane      = int'(syl[11:8]);
-    conj      = syl[7];
-    shift     = int'(syl[5:0]);
+    opcode         = int'(syl[28:23]);
+    acc            = int'(syl[22:21]);
+    broadcast      = syl[12];
+    lane           = int'(syl[11:8]);
+    conj           = syl[7];
+    shift          = int'(syl[5:0]);
     result.acc_we  = 0;
     result.vrd_we  = 0;
     result.acc_idx = acc;
@@ -187,11 +187,11 @@ module ldsp_vmac_tb;
           real_part = ar * br - ai * bi;
           imag_part = ar * bi + ai * br;
           case (opcode)
-            6'h04: result.acc[2*k] = real_part;
-            6'h05: result.acc[2*k] = sat40(model_acc[acc][2*k] + real_part);
-            6'h06: result.acc[2*k] = sat40(model_acc[acc][2*k] - real_part);
-            6'h07: result.acc[2*k+1] = imag_part;
-            6'h08: result.acc[2*k+1] = sat40(model_acc[acc][2*k+1] + imag_part);
+            6'h04:   result.acc[2*k] = real_part;
+            6'h05:   result.acc[2*k] = sat40(model_acc[acc][2*k] + real_part);
+            6'h06:   result.acc[2*k] = sat40(model_acc[acc][2*k] - real_part);
+            6'h07:   result.acc[2*k+1] = imag_part;
+            6'h08:   result.acc[2*k+1] = sat40(model_acc[acc][2*k+1] + imag_part);
             default: result.acc[2*k+1] = sat40(model_acc[acc][2*k+1] - imag_part);
           endcase
         end
@@ -262,31 +262,31 @@ module ldsp_vmac_tb;
     logic [255:0] vb;
   } stage_t;
 
-  stage_t st_r;
-  stage_t st_e1;
-  stage_t st_e2;
-  stage_t st_e3;
-  stage_t st_c;
-  stage_t program_q[$];
-  bit     hold_script[$];
+  stage_t       st_r;
+  stage_t       st_e1;
+  stage_t       st_e2;
+  stage_t       st_e3;
+  stage_t       st_c;
+  stage_t       program_q      [$];
+  bit           hold_script    [$];
 
-  int     hold_percent;
-  int     squash_percent;
-  int     next_id;
-  logic [2:0] next_tag;
-  int     errors;
-  int     commits;
-  int     readouts;
-  int     squashes;
-  int     error_reports;
-  int     parity_reports;
-  int     cycles;
+  int           hold_percent;
+  int           squash_percent;
+  int           next_id;
+  logic   [2:0] next_tag;
+  int           errors;
+  int           commits;
+  int           readouts;
+  int           squashes;
+  int           error_reports;
+  int           parity_reports;
+  int           cycles;
 
-  int     expect_err_id;
-  bit     expect_ue;
-  int     expect_lane;
-  logic [6:0] expect_syn;
-  int     expect_par_id;
+  int           expect_err_id;
+  bit           expect_ue;
+  int           expect_lane;
+  logic   [6:0] expect_syn;
+  int           expect_par_id;
 
   function automatic stage_t empty_stage();
     stage_t stage;
@@ -312,7 +312,9 @@ module ldsp_vmac_tb;
   endfunction
 
   function automatic logic [15:0] random_lane();
-    case ($urandom_range(0, 9))
+    case ($urandom_range(
+        0, 9
+    ))
       0: return 16'h8000;
       1: return 16'h7fff;
       2: return 16'h0000;
@@ -372,32 +374,44 @@ module ldsp_vmac_tb;
       fail($sformatf("op %0d acc write %0b expected %0b", stage.id, vm_acc_we_c, expected.acc_we));
     end else if (expected.acc_we) begin
       if (vm_acc_idx_c !== 2'(expected.acc_idx)) begin
-        fail($sformatf("op %0d acc index %0d expected %0d", stage.id, vm_acc_idx_c,
-                       expected.acc_idx));
+        fail($sformatf("op %0d acc index %0d expected %0d", stage.id, vm_acc_idx_c, expected.acc_idx
+             ));
       end
       for (int i = 0; i < 16; i++) begin
         seen_acc = vm_acc_data_c[i*40+:40];
         if (seen_acc !== expected.acc[i][39:0]) begin
-          fail($sformatf("op %0d opcode %0h lane %0d acc %0d expected %0d", stage.id,
-                         stage.syl[28:23], i, seen_acc, expected.acc[i]));
+          fail($sformatf(
+               "op %0d opcode %0h lane %0d acc %0d expected %0d",
+               stage.id,
+               stage.syl[28:23],
+               i,
+               seen_acc,
+               expected.acc[i]
+               ));
         end
       end
     end
     if (vm_vrd_we_c !== expected.vrd_we) begin
-      fail($sformatf("op %0d read-out write %0b expected %0b", stage.id, vm_vrd_we_c,
-                     expected.vrd_we));
+      fail($sformatf(
+           "op %0d read-out write %0b expected %0b", stage.id, vm_vrd_we_c, expected.vrd_we));
     end else if (expected.vrd_we) begin
       readouts++;
       if (vm_vrd_idx_c !== 4'(expected.vrd_idx)) begin
-        fail($sformatf("op %0d read-out index %0d expected %0d", stage.id, vm_vrd_idx_c,
-                       expected.vrd_idx));
+        fail($sformatf(
+             "op %0d read-out index %0d expected %0d", stage.id, vm_vrd_idx_c, expected.vrd_idx));
       end
       for (int i = 0; i < 16; i++) begin
         seen_lane = vm_vrd_data_c[i*16+:16];
         if (seen_lane !== expected.vrd[i][15:0]) begin
-          fail($sformatf("op %0d read-out lane %0d shift %0d acc %0d: %0d expected %0d",
-                         stage.id, i, stage.syl[5:0], model_acc[stage.syl[22:21]][i],
-                         seen_lane, expected.vrd[i]));
+          fail($sformatf(
+               "op %0d read-out lane %0d shift %0d acc %0d: %0d expected %0d",
+               stage.id,
+               i,
+               stage.syl[5:0],
+               model_acc[stage.syl[22:21]][i],
+               seen_lane,
+               expected.vrd[i]
+               ));
         end
       end
     end
@@ -419,9 +433,17 @@ module ldsp_vmac_tb;
     if (st_c.bundle && st_c.vm && (int'(st_c.id) == expect_err_id)) begin
       if (!reported || (vm_aerr_ue_c !== expect_ue) || (vm_aerr_lane_c !== 4'(expect_lane)) ||
           (vm_aerr_syn_c !== expect_syn)) begin
-        fail($sformatf("op %0d read error ce %0b ue %0b lane %0d syn %h, expected ue %0b lane %0d syn %h",
-                       st_c.id, vm_aerr_ce_c, vm_aerr_ue_c, vm_aerr_lane_c, vm_aerr_syn_c,
-                       expect_ue, expect_lane, expect_syn));
+        fail($sformatf(
+             "op %0d read error ce %0b ue %0b lane %0d syn %h, expected ue %0b lane %0d syn %h",
+             st_c.id,
+             vm_aerr_ce_c,
+             vm_aerr_ue_c,
+             vm_aerr_lane_c,
+             vm_aerr_syn_c,
+             expect_ue,
+             expect_lane,
+             expect_syn
+             ));
       end
       error_reports++;
       expect_err_id = -1;
@@ -444,22 +466,22 @@ module ldsp_vmac_tb;
     // Hold and issue
     if (hold_script.size() > 0) hold = hold_script.pop_front();
     else hold = ($urandom_range(0, 99) < hold_percent);
-    issue = st_r.bundle && !hold && !squash;
+    issue               = st_r.bundle && !hold && !squash;
 
     // Drive
-    cm_squash    = squash;
-    cm_commit_c  = st_c.bundle && !squash;
-    ls_hold_e1   = hold;
-    dec_vm_v_r   = st_r.bundle && st_r.vm;
-    dec_vm_syl_r = st_r.syl;
-    iss_issue_r  = issue;
-    iss_vop_e1   = '0;
+    cm_squash           = squash;
+    cm_commit_c         = st_c.bundle && !squash;
+    ls_hold_e1          = hold;
+    dec_vm_v_r          = st_r.bundle && st_r.vm;
+    dec_vm_syl_r        = st_r.syl;
+    iss_issue_r         = issue;
+    iss_vop_e1          = '0;
     iss_vop_e1[255:0]   = st_e1.va;
     iss_vop_e1[511:256] = st_e1.vb;
-    iss_v_e3     = st_e3.bundle;
-    iss_tag_e3   = st_e3.tag;
-    iss_v_c      = st_c.bundle;
-    iss_tag_c    = st_c.tag;
+    iss_v_e3            = st_e3.bundle;
+    iss_tag_e3          = st_e3.tag;
+    iss_v_c             = st_c.bundle;
+    iss_tag_c           = st_c.tag;
     #1;
 
     // Results at C
