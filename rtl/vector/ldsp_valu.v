@@ -223,6 +223,18 @@ module ldsp_valu (
   end
 
   // FINAL REDUCTION
+  function [LDSP_LANE_W-1:0] larger;
+    input [LDSP_LANE_W-1:0] first;
+    input [LDSP_LANE_W-1:0] second;
+    larger = ($signed(first) > $signed(second)) ? first : second;
+  endfunction
+
+  function [LDSP_LANE_W-1:0] smaller;
+    input [LDSP_LANE_W-1:0] first;
+    input [LDSP_LANE_W-1:0] second;
+    smaller = ($signed(first) < $signed(second)) ? first : second;
+  endfunction
+
   wire [           19:0] total_e2;
   wire [LDSP_LANE_W-1:0] max_low_e2;
   wire [LDSP_LANE_W-1:0] max_high_e2;
@@ -237,29 +249,12 @@ module ldsp_valu (
                     {{2{va_gsum_e2[53]}}, va_gsum_e2[36+:18]} +
                     {{2{va_gsum_e2[71]}}, va_gsum_e2[54+:18]};
 
-  assign max_low_e2 = ($signed(
-      va_gmax_e2[0+:16]
-  ) > $signed(
-      va_gmax_e2[16+:16]
-  )) ? va_gmax_e2[0+:16] : va_gmax_e2[16+:16];
-  assign max_high_e2 = ($signed(
-      va_gmax_e2[32+:16]
-  ) > $signed(
-      va_gmax_e2[48+:16]
-  )) ? va_gmax_e2[32+:16] : va_gmax_e2[48+:16];
-  assign max_e2 = ($signed(max_low_e2) > $signed(max_high_e2)) ? max_low_e2 : max_high_e2;
-
-  assign min_low_e2 = ($signed(
-      va_gmin_e2[0+:16]
-  ) < $signed(
-      va_gmin_e2[16+:16]
-  )) ? va_gmin_e2[0+:16] : va_gmin_e2[16+:16];
-  assign min_high_e2 = ($signed(
-      va_gmin_e2[32+:16]
-  ) < $signed(
-      va_gmin_e2[48+:16]
-  )) ? va_gmin_e2[32+:16] : va_gmin_e2[48+:16];
-  assign min_e2 = ($signed(min_low_e2) < $signed(min_high_e2)) ? min_low_e2 : min_high_e2;
+  assign max_low_e2 = larger(va_gmax_e2[0+:16], va_gmax_e2[16+:16]);
+  assign max_high_e2 = larger(va_gmax_e2[32+:16], va_gmax_e2[48+:16]);
+  assign max_e2 = larger(max_low_e2, max_high_e2);
+  assign min_low_e2 = smaller(va_gmin_e2[0+:16], va_gmin_e2[16+:16]);
+  assign min_high_e2 = smaller(va_gmin_e2[32+:16], va_gmin_e2[48+:16]);
+  assign min_e2 = smaller(min_low_e2, min_high_e2);
 
   always @(*) begin
     case (va_ctl_e2[CTL_SSEL_LO+:2])
