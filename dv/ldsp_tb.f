@@ -1,7 +1,9 @@
 --timescale 1ns/100fs
+--output-split-cfuncs 3000
 +incdir+rtl/include
 +incdir+dv/tb
 +incdir+dv/tests
++incdir+dv/bfm
 +incdir+dv/models
 -y dv/models
 dv/model/ldsp_iss.sv
@@ -17,5 +19,6 @@ dv/bind/ldsp_issue_sva.sv
 dv/bind/ldsp_lsu_sva.sv
 dv/bind/ldsp_ptcm_sva.sv
 dv/bind/ldsp_vmac_sva.sv
+dv/bind/ldsp_valu_sva.sv
 dv/bind/ldsp_commit_chk.sv
 dv/tb/ldsp_tb.sv

@@ -35,6 +35,8 @@ module ldsp_commit_chk (
 
   localparam integer IRQ_LATENCY = 6;
 
+  bit trace_on = $test$plusargs("TRACE");
+
   // MISMATCH REPORT
   function automatic void mismatch(string what, string expected, string seen);
     string text;
@@ -52,11 +54,13 @@ module ldsp_commit_chk (
   // SCALAR WRITES, compared as sets because the port a write uses is the design's choice
   function automatic void compare_scalar(iss_result_t r);
     bit [3:0] used = '0;
+    /* verilator unroll_disable */
     for (int p = 0; p < 4; p++) begin
       logic [4:0] idx = cm_trc_sidx[5*p+:5];
       logic [31:0] data = cm_trc_sdata[32*p+:32];
       bit found = 0;
       if (!cm_trc_swe[p]) continue;
+      /* verilator unroll_disable */
       for (int q = 0; q < 4; q++) begin
         if (found || used[q] || !r.swe[q] || r.sidx[q] != idx) continue;
         found = 1;
@@ -67,6 +71,7 @@ module ldsp_commit_chk (
       end
       if (!found) mismatch("scalar write", "none", $sformatf("r%0d=%08h", idx, data));
     end
+    /* verilator unroll_disable */
     for (int q = 0; q < 4; q++)
     if (r.swe[q] && !used[q])
       mismatch("scalar write", $sformatf("r%0d=%08h", r.sidx[q], r.sdata[q]), "none");
@@ -74,11 +79,13 @@ module ldsp_commit_chk (
 
   function automatic void compare_vector(iss_result_t r);
     bit [2:0] used = '0;
+    /* verilator unroll_disable */
     for (int p = 0; p < 2; p++) begin
       logic [3:0] idx = cm_trc_vidx[4*p+:4];
       logic [255:0] data = cm_trc_vdata[256*p+:256];
       bit found = 0;
       if (!cm_trc_vwe[p]) continue;
+      /* verilator unroll_disable */
       for (int q = 0; q < 3; q++) begin
         if (found || used[q] || !r.vwe[q] || r.vidx[q] != idx) continue;
         found = 1;
@@ -88,6 +95,7 @@ module ldsp_commit_chk (
       end
       if (!found) mismatch("vector write", "none", $sformatf("v%0d=%064h", idx, data));
     end
+    /* verilator unroll_disable */
     for (int q = 0; q < 3; q++)
     if (r.vwe[q] && !used[q])
       mismatch("vector write", $sformatf("v%0d=%064h", r.vidx[q], r.vdata[q]), "none");
@@ -105,6 +113,7 @@ module ldsp_commit_chk (
     if (r.st_v && cm_trc_st_v) begin
       expect_bits("store address", cm_trc_st_addr, r.st_addr);
       expect_bits("store byte enables", cm_trc_st_be, r.st_be);
+      /* verilator unroll_disable */
       for (int k = 0; k < 32; k++)
       if (r.st_be[k] && cm_trc_st_data[8*k+:8] !== r.st_data[8*k+:8])
         mismatch($sformatf("store byte %0d", k), $sformatf("%02h", r.st_data[8*k+:8]),
@@ -181,7 +190,7 @@ module ldsp_commit_chk (
     end else if (r.trap) begin
       iss_traps++;
     end
-    if (iss_check_errors != 0) $display("commit check: model %s", iss_describe(r));
+    if (iss_check_errors != 0 || trace_on) $display("[%0d] %s", cycle, iss_describe(r));
   endfunction
 
   // INTERRUPT LATENCY

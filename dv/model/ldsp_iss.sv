@@ -117,8 +117,9 @@ package ldsp_iss_pkg;
     columns_ready = 1;
   endfunction
 
+  // The tables are filled once by iss_clear_memories; building them here would inline the
+  // whole search into every caller.
   function automatic logic [7:0] column_of(int k, int j);
-    build_columns();
     if (k == 32) return col32[j];
     if (k == 40) return col40[j];
     return col64[j];
@@ -268,6 +269,7 @@ package ldsp_iss_pkg;
 
   // Memories keep their contents over a reset.
   function automatic void iss_clear_memories();
+    build_columns();
     /* verilator unroll_disable */
     for (int a = 0; a < 65536; a++) iss_dmem[a] = '0;
     /* verilator unroll_disable */
@@ -1141,7 +1143,7 @@ package ldsp_iss_pkg;
   // DESCRIPTION FOR MESSAGES
   function automatic string iss_describe(iss_result_t r);
     string text;
-    text = $sformatf("iss_pc=%04h next=%04h len=%0d", r.pc, r.next_pc, r.len);
+    text = $sformatf("pc=%04h next=%04h len=%0d", r.pc, r.next_pc, r.len);
     if (r.trap) text = {text, $sformatf(" trap cause=%08h", r.cause)};
     if (r.irq) text = {text, " irq"};
     if (r.fatal) text = {text, " fatal"};

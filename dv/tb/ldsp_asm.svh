@@ -1,17 +1,21 @@
 // SYLLABLE FORMATS
 function automatic logic [31:0] asm_syl(logic [1:0] slot, logic [5:0] opc, logic [22:0] operands);
+  /* verilator no_inline_task */
   return {1'b0, slot, opc, operands};
 endfunction
 
 function automatic logic [31:0] asm_sb_rr(logic [5:0] opc, int rd, int rs1, int rs2);
+  /* verilator no_inline_task */
   return asm_syl(LDSP_SLOT_SB, opc, {5'(rd), 5'(rs1), 5'(rs2), 8'h00});
 endfunction
 
 function automatic logic [31:0] asm_sb_ri(logic [5:0] opc, int rd, int rs1, int imm);
+  /* verilator no_inline_task */
   return asm_syl(LDSP_SLOT_SB, opc, {5'(rd), 5'(rs1), 13'(imm)});
 endfunction
 
 function automatic logic [31:0] asm_sb_br(logic [5:0] opc, int rs1, int rs2, int off);
+  /* verilator no_inline_task */
   return asm_syl(LDSP_SLOT_SB, opc, {5'(rs1), 5'(rs2), 13'(off)});
 endfunction
 
@@ -153,12 +157,15 @@ endfunction
 
 // LOAD-STORE FORMATS
 function automatic logic [31:0] asm_ls_off(logic [3:0] op, int rt, int rb, int imm);
+  /* verilator no_inline_task */
   return asm_syl(LDSP_SLOT_LS, {LDSP_LS_MODE_OFF, op}, {5'(rt), 5'(rb), 13'(imm)});
 endfunction
 function automatic logic [31:0] asm_ls_idx(logic [3:0] op, int rt, int rb, int ri);
+  /* verilator no_inline_task */
   return asm_syl(LDSP_SLOT_LS, {LDSP_LS_MODE_IDX, op}, {5'(rt), 5'(rb), 5'(ri), 8'h00});
 endfunction
 function automatic logic [31:0] asm_ls_pm(logic [3:0] op, int rt, int rb, int agu, int inc);
+  /* verilator no_inline_task */
   return asm_syl(LDSP_SLOT_LS, {LDSP_LS_MODE_PM, op}, {5'(rt), 5'(rb), 1'(agu), 12'(inc)});
 endfunction
 function automatic logic [31:0] asm_lsnop();
@@ -262,6 +269,7 @@ endfunction
 // VECTOR MAC
 function automatic logic [31:0] asm_vm(logic [5:0] opc, int acc, int va, int vb, int bc, int lane,
                                        int conj, int shift);
+  /* verilator no_inline_task */
   return asm_syl(LDSP_SLOT_VM, opc,
                  {2'(acc), 4'(va), 4'(vb), 1'(bc), 4'(lane), 1'(conj), 1'b0, 6'(shift)});
 endfunction
@@ -319,6 +327,7 @@ endfunction
 
 // VECTOR ALU
 function automatic logic [31:0] asm_va(logic [5:0] opc, int vd, int va, int vb, int rs, int imm);
+  /* verilator no_inline_task */
   return asm_syl(LDSP_SLOT_VA, opc, {4'(vd), 4'(va), 4'(vb), 5'(rs), 6'(imm)});
 endfunction
 function automatic logic [31:0] asm_vadd(int vd, int va, int vb);
@@ -401,6 +410,7 @@ endfunction
 int asm_cursor = 0;  // byte address of the next bundle
 
 function automatic void asm_clear();
+  /* verilator unroll_disable */
   for (int w = 0; w < 8192; w++) ldsp_iss_pkg::iss_pmem[w] = 32'h0;
   asm_cursor = 0;
 endfunction
@@ -420,6 +430,7 @@ endfunction
 
 function automatic int asm_bundle(logic [31:0] syls[$]);
   int pc = asm_cursor;
+  /* verilator unroll_disable */
   foreach (syls[k]) begin
     logic [31:0] syl = syls[k];
     syl[31] = (k == syls.size() - 1);
@@ -429,18 +440,35 @@ function automatic int asm_bundle(logic [31:0] syls[$]);
   return pc;
 endfunction
 
+// Fixed-size bundles write their syllables directly, which keeps every call site small.
+function automatic int asm_emit(logic [31:0] syl, bit stop);
+  int pc = asm_cursor;
+  ldsp_iss_pkg::iss_pmem[(asm_cursor>>2)%8192] = {stop, syl[30:0]};
+  asm_cursor = (asm_cursor + 4) & 32'h7ffc;
+  return pc;
+endfunction
+
 function automatic int asm_b1(logic [31:0] s0);
-  return asm_bundle('{s0});
+  return asm_emit(s0, 1);
 endfunction
 function automatic int asm_b2(logic [31:0] s0, logic [31:0] s1);
-  return asm_bundle('{s0, s1});
+  int pc = asm_emit(s0, 0);
+  void'(asm_emit(s1, 1));
+  return pc;
 endfunction
 function automatic int asm_b3(logic [31:0] s0, logic [31:0] s1, logic [31:0] s2);
-  return asm_bundle('{s0, s1, s2});
+  int pc = asm_emit(s0, 0);
+  void'(asm_emit(s1, 0));
+  void'(asm_emit(s2, 1));
+  return pc;
 endfunction
 function automatic int asm_b4(logic [31:0] s0, logic [31:0] s1, logic [31:0] s2,
                               logic [31:0] s3);
-  return asm_bundle('{s0, s1, s2, s3});
+  int pc = asm_emit(s0, 0);
+  void'(asm_emit(s1, 0));
+  void'(asm_emit(s2, 0));
+  void'(asm_emit(s3, 1));
+  return pc;
 endfunction
 
 // Bundle of n syllables made of the given one and slot NOPs.
@@ -452,12 +480,14 @@ function automatic int asm_pad(logic [31:0] syl, int n);
   nops[2] = asm_vmnop();
   nops[3] = asm_vanop();
   syls.push_back(syl);
+  /* verilator unroll_disable */
   for (int s = 0; s < 4 && syls.size() < n; s++) if (s != int'(syl[30:29])) syls.push_back(nops[s]);
   return asm_bundle(syls);
 endfunction
 
 function automatic int asm_nops(int count);
   int pc = asm_cursor;
+  /* verilator unroll_disable */
   for (int i = 0; i < count; i++) void'(asm_b1(asm_nop()));
   return pc;
 endfunction
@@ -470,6 +500,7 @@ function automatic void asm_patch(int pc, int target);
   int end_pc;
   int sb_at = -1;
   logic [31:0] syl;
+  /* verilator unroll_disable */
   for (int k = 0; k < 4; k++) begin
     syl = ldsp_iss_pkg::iss_pmem[((pc>>2)+k)%8192];
     if (syl[30:29] == LDSP_SLOT_SB && sb_at < 0) sb_at = (pc + 4 * k) & 32'h7ffc;

@@ -185,7 +185,7 @@ module ldsp_tb;
     g_dtcm[8].call; g_dtcm[9].call; g_dtcm[10].call; g_dtcm[11].call; \
     g_dtcm[12].call; g_dtcm[13].call; g_dtcm[14].call; g_dtcm[15].call;
 
-  function automatic void load_data();
+  function automatic void load_data_now();
     `LDSP_TB_EVERY_BANK(load_bank())
   endfunction
 
@@ -218,7 +218,7 @@ module ldsp_tb;
   // PROGRAM TCM BACKDOOR
   // Program word w sits in bank w[1], row w >> 2, word w[0]; its check byte shares a
   // 16-bit macro word with the other word of the line.
-  task automatic write_pword(int word, logic [71:0] code);
+  function automatic void write_pword(int word, logic [71:0] code);
     int row = word >> 2;
     case (word & 3)
       0: begin
@@ -238,7 +238,7 @@ module ldsp_tb;
         u_core.u_ptcm.g_bank[1].u_check.g_1024x16.u_macro.mem[row][15:8] = code[71:64];
       end
     endcase
-  endtask
+  endfunction
 
   function automatic logic [71:0] read_pword(int word);
     int row = word >> 2;
@@ -266,13 +266,13 @@ module ldsp_tb;
     endcase
   endfunction
 
-  task automatic load_program();
+  function automatic void load_program_now();
     /* verilator unroll_disable */
     for (int word = 0; word < 4096; word++) begin
       logic [63:0] data = {iss_pmem[2*word+1], iss_pmem[2*word]};
       write_pword(word, {secded_check(64, data), data});
     end
-  endtask
+  endfunction
 
   `include "ldsp_upset.svh"
 
@@ -335,17 +335,32 @@ module ldsp_tb;
   endtask
 
   // END STATE
-  task automatic compare_state();
+  // Register-file code word {check, data} against the model value and a fresh encoding.
+  function automatic void check_code(string name, int k, logic [46:0] code, logic [39:0] expected);
+    logic [39:0] data = (k == 32) ? {8'h0, code[31:0]} : code[39:0];
+    logic [6:0] check_bits = (k == 32) ? code[38:32] : code[46:40];
+    check(data === expected, $sformatf("end state %s: expected %0h, seen %0h", name, expected,
+                                       data));
+    check(check_bits === secded_check(k, {24'h0, data})[6:0],
+          $sformatf("end state %s: check bits %02h", name, check_bits));
+  endfunction
+
+  function automatic void compare_state_now();
     read_data();
     /* verilator unroll_disable */
-    for (int i = 0; i < LDSP_NSREG; i++) begin
-      logic [38:0] code = u_core.u_srf.srf_mem_q[i];
-      if (iss_srf_flip[i] != 0) continue;
-      check(code[31:0] === iss_sreg[i], $sformatf("end state r%0d: expected %08h, seen %08h", i,
-                                                  iss_sreg[i], code[31:0]));
-      check(code[38:32] === secded_check(32, {32'h0, code[31:0]})[6:0],
-            $sformatf("end state r%0d check bits %02h", i, code[38:32]));
-    end
+    for (int i = 0; i < LDSP_NSREG; i++)
+    if (iss_srf_flip[i] == 0)
+      check_code($sformatf("r%0d", i), 32, {8'h0, u_core.u_srf.srf_mem_q[i]}, {8'h0, iss_sreg[i]});
+    /* verilator unroll_disable */
+    for (int entry = 0; entry < LDSP_NVREG * LDSP_GRANULES; entry++)
+    if (iss_vrf_flip[entry/8][entry%8] == 0)
+      check_code($sformatf("v%0d granule %0d", entry / 8, entry % 8), 32,
+                 {8'h0, u_core.u_vrf.vrf_mem_q[entry]}, {8'h0, iss_vreg[entry/8][32*(entry%8)+:32]});
+    /* verilator unroll_disable */
+    for (int entry = 0; entry < LDSP_NACC * LDSP_LANES; entry++)
+    if (iss_acc_flip[entry/16][entry%16] == 0)
+      check_code($sformatf("a%0d lane %0d", entry / 16, entry % 16), 40,
+                 u_core.u_acc.acc_mem_q[entry], iss_acc[entry/16][40*(entry%16)+:40]);
     /* verilator unroll_disable */
     for (int word = 0; word < 16384; word++) begin
       logic [31:0] data = {iss_dmem[4*word+3], iss_dmem[4*word+2], iss_dmem[4*word+1],
@@ -357,10 +372,58 @@ module ldsp_tb;
         break;
       end
     end
+  endfunction
+
+  // BACKDOOR SERVICE
+  // Tests ask this one process to load or compare, so the large backdoor loops are compiled
+  // once instead of once per test.
+  localparam int SERVICE_LOAD_PROGRAM = 1;
+  localparam int SERVICE_LOAD_DATA = 2;
+  localparam int SERVICE_COMPARE = 3;
+
+  int service_request = 0;
+
+  always @(posedge clk) begin
+    case (service_request)
+      SERVICE_LOAD_PROGRAM: load_program_now();
+      SERVICE_LOAD_DATA: load_data_now();
+      SERVICE_COMPARE: compare_state_now();
+      default: ;
+    endcase
+    service_request = 0;
+  end
+
+  task automatic request_service(int what);
+    service_request = what;
+    wait (service_request == 0);
   endtask
+
+  task automatic load_program();
+    request_service(SERVICE_LOAD_PROGRAM);
+  endtask
+
+  task automatic load_data();
+    request_service(SERVICE_LOAD_DATA);
+  endtask
+
+  task automatic compare_state();
+    request_service(SERVICE_COMPARE);
+  endtask
+
+  // PIPELINE ACTIVITY
+  int hold_cycles = 0;
+
+  always @(posedge clk) if (rst_n && u_core.ls_hold_e1) hold_cycles <= hold_cycles + 1;
 
   // TESTS
   `include "ldsp_tests_scalar.svh"
+  `include "ldsp_tests_mem.svh"
+  `include "ldsp_tests_vec.svh"
+  `include "ldsp_axi_bfm.svh"
+  `include "ldsp_tests_kernel.svh"
+  `include "ldsp_tests_dma.svh"
+  `include "ldsp_tests_random.svh"
+  `include "ldsp_tests_review.svh"
 
   function automatic void prepare_memories(int seed);
     void'($urandom(seed));
@@ -373,6 +436,12 @@ module ldsp_tb;
   task automatic run_test(string name);
     bit known;
     scalar_test(name, known);
+    if (!known) mem_test(name, known);
+    if (!known) vec_test(name, known);
+    if (!known) kernel_test(name, known);
+    if (!known) dma_test(name, known);
+    if (!known) random_test(name, known);
+    if (!known) review_test(name, known);
     if (!known) fail($sformatf("unknown test %s", name));
   endtask
 
