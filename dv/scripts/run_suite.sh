@@ -54,6 +54,9 @@ fi
 # TOP-LEVEL TESTS
 tbdir=$build/tb
 mkdir -p "$tbdir"
+if command -v ccache > /dev/null; then
+  export OBJCACHE=ccache CCACHE_DIR=$build/ccache
+fi
 if ! (cd "$root" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       -Wno-MULTIDRIVEN --x-initial unique --x-assign unique -O2 -j "$jobs" \
       --top-module ldsp_tb -f rtl/ldsp_core.f -f dv/ldsp_tb.f \
