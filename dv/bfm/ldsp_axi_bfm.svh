@@ -99,7 +99,7 @@ function automatic bit image_poisoned(logic [31:0] addr);
     mask = iss_pword_flip[int'(addr-LDSP_AXI_PTCM_BASE)>>3];
     k = 64;
   end
-  return mask != 0 && flip_syndrome(k, mask) != 0 && !syndrome_correctable(k, flip_syndrome(k, mask));
+  return flip_syndrome(k, mask) != 0 && !syndrome_correctable(k, flip_syndrome(k, mask));
 endfunction
 
 // A write that covers the code word, or a read-modify-write of a correctable one, leaves a
@@ -124,50 +124,50 @@ function automatic void image_rewrite(logic [31:0] addr, bit full);
 endfunction
 
 // BEAT ADDRESSES AND LANES
-function automatic void axi_plan(axi_burst b);
-  int bytes = 1 << b.size;
-  logic [31:0] span = bytes * b.len;
-  logic [31:0] wrap_low = (b.addr / span) * span;
-  logic [31:0] at = b.addr;
-  b.beat_addr.delete();
-  b.lanes.delete();
+function automatic void axi_plan(axi_burst burst);
+  int bytes = 1 << burst.size;
+  logic [31:0] span = bytes * burst.len;
+  logic [31:0] wrap_low = (burst.addr / span) * span;
+  logic [31:0] at = burst.addr;
+  burst.beat_addr.delete();
+  burst.lanes.delete();
   /* verilator unroll_disable */
-  for (int n = 0; n < b.len; n++) begin
+  for (int n = 0; n < burst.len; n++) begin
     int low = at % 8;
     int high = ((at / bytes) * bytes) % 8 + bytes - 1;
     logic [7:0] mask = '0;
     /* verilator unroll_disable */
     for (int lane = low; lane <= high; lane++) mask[lane] = 1'b1;
-    b.beat_addr.push_back(at);
-    b.lanes.push_back(mask);
-    if (b.kind == AXI_FIXED) continue;
+    burst.beat_addr.push_back(at);
+    burst.lanes.push_back(mask);
+    if (burst.kind == AXI_FIXED) continue;
     at = (at / bytes) * bytes + bytes;
-    if (b.kind == AXI_WRAP && at >= wrap_low + span) at = wrap_low;
+    if (burst.kind == AXI_WRAP && at >= wrap_low + span) at = wrap_low;
   end
 endfunction
 
 // QUEUEING
 function automatic axi_burst axi_new(bit write, logic [31:0] addr, int len, int size,
                                      logic [1:0] kind);
-  axi_burst b = new;
-  b.write = write;
-  b.id = AXI_ID_W'($urandom);
-  b.addr = addr;
-  b.len = len;
-  b.size = size;
-  b.kind = kind;
-  axi_plan(b);
-  return b;
+  axi_burst burst = new;
+  burst.write = write;
+  burst.id = AXI_ID_W'($urandom);
+  burst.addr = addr;
+  burst.len = len;
+  burst.size = size;
+  burst.kind = kind;
+  axi_plan(burst);
+  return burst;
 endfunction
 
-function automatic void axi_queue_write(axi_burst b);
+function automatic void axi_queue_write(axi_burst burst);
   logic [1:0] resp = LDSP_RESP_OKAY;
-  if (axi_target(b.addr) == 0) resp = LDSP_RESP_DECERR;
+  if (axi_target(burst.addr) == 0) resp = LDSP_RESP_DECERR;
   /* verilator unroll_disable */
-  foreach (b.beat_addr[n]) begin
-    logic [31:0] base = {b.beat_addr[n][31:3], 3'b000};
-    logic [7:0] strb = b.strb[n] & b.lanes[n];
-    b.strb[n] = strb;
+  foreach (burst.beat_addr[n]) begin
+    logic [31:0] base = {burst.beat_addr[n][31:3], 3'b000};
+    logic [7:0] strb = burst.strb[n] & burst.lanes[n];
+    burst.strb[n] = strb;
     if (resp == LDSP_RESP_DECERR) continue;
     /* verilator unroll_disable */
     for (int part = 0; part < 2; part++) begin
@@ -180,51 +180,51 @@ function automatic void axi_queue_write(axi_burst b);
     end
     /* verilator unroll_disable */
     for (int lane = 0; lane < 8; lane++)
-    if (strb[lane]) image_write(base + lane, b.data[n][8*lane+:8]);
+    if (strb[lane]) image_write(base + lane, burst.data[n][8*lane+:8]);
   end
-  b.resp.push_back(resp);
-  axi_aw_q.push_back(b);
-  axi_w_q.push_back(b);
+  burst.resp.push_back(resp);
+  axi_aw_q.push_back(burst);
+  axi_w_q.push_back(burst);
 endfunction
 
-function automatic void axi_queue_read(axi_burst b);
-  b.data.delete();
-  b.resp.delete();
+function automatic void axi_queue_read(axi_burst burst);
+  burst.data.delete();
+  burst.resp.delete();
   /* verilator unroll_disable */
-  foreach (b.beat_addr[n]) begin
-    logic [31:0] base = {b.beat_addr[n][31:3], 3'b000};
+  foreach (burst.beat_addr[n]) begin
+    logic [31:0] base = {burst.beat_addr[n][31:3], 3'b000};
     logic [63:0] value = '0;
     logic [1:0] resp = LDSP_RESP_OKAY;
-    if (axi_target(b.addr) == 0) resp = LDSP_RESP_DECERR;
+    if (axi_target(burst.addr) == 0) resp = LDSP_RESP_DECERR;
     else
       for (int lane = 0; lane < 8; lane++) begin
         value[8*lane+:8] = image_byte(base + lane);
         if (image_poisoned(base + lane)) resp = LDSP_RESP_SLVERR;
       end
-    b.data.push_back(value);
-    b.resp.push_back(resp);
+    burst.data.push_back(value);
+    burst.resp.push_back(resp);
   end
-  axi_ar_q.push_back(b);
+  axi_ar_q.push_back(burst);
 endfunction
 
 // Random data and strobes inside the lanes of every beat. Of the beats, full_pct keep every
 // lane.
 function automatic axi_burst axi_write(logic [31:0] addr, int len, int size, logic [1:0] kind,
                                        int full_pct = 100);
-  axi_burst b = axi_new(1'b1, addr, len, size, kind);
+  axi_burst burst = axi_new(1'b1, addr, len, size, kind);
   /* verilator unroll_disable */
-  foreach (b.lanes[n]) begin
-    b.data.push_back({$urandom, $urandom});
-    b.strb.push_back(($urandom_range(99) < full_pct) ? 8'hff : 8'($urandom));
+  foreach (burst.lanes[n]) begin
+    burst.data.push_back({$urandom, $urandom});
+    burst.strb.push_back(($urandom_range(99) < full_pct) ? 8'hff : 8'($urandom));
   end
-  axi_queue_write(b);
-  return b;
+  axi_queue_write(burst);
+  return burst;
 endfunction
 
 function automatic axi_burst axi_read(logic [31:0] addr, int len, int size, logic [1:0] kind);
-  axi_burst b = axi_new(1'b0, addr, len, size, kind);
-  axi_queue_read(b);
-  return b;
+  axi_burst burst = axi_new(1'b0, addr, len, size, kind);
+  axi_queue_read(burst);
+  return burst;
 endfunction
 
 function automatic bit axi_idle();
@@ -262,19 +262,19 @@ endtask
 
 initial begin : axi_aw_driver
   forever begin
-    axi_burst b;
+    axi_burst burst;
     int waited;
     bit alone;
     @(posedge clk);
     if (axi_aw_q.size() == 0 || !rst_n) continue;
-    b = axi_aw_q[0];
+    burst = axi_aw_q[0];
     axi_gap();
-    if (axi_aw_q.size() == 0 || axi_aw_q[0] != b) continue;
-    s_axi_awid = b.id;
-    s_axi_awaddr = b.addr;
-    s_axi_awlen = 8'(b.len - 1);
-    s_axi_awsize = 3'(b.size);
-    s_axi_awburst = b.kind;
+    if (axi_aw_q.size() == 0 || axi_aw_q[0] != burst) continue;
+    s_axi_awid = burst.id;
+    s_axi_awaddr = burst.addr;
+    s_axi_awlen = 8'(burst.len - 1);
+    s_axi_awsize = 3'(burst.size);
+    s_axi_awburst = burst.kind;
     s_axi_awvalid = 1'b1;
     alone = axi_b_q.size() == 0;
     waited = 0;
@@ -284,7 +284,7 @@ initial begin : axi_aw_driver
     end while (!(s_axi_awready === 1'b1) && s_axi_awvalid);
     if (!s_axi_awvalid) continue;
     if (alone) axi_wait_aw.push_back(waited - 1);
-    axi_b_q.push_back(b);
+    axi_b_q.push_back(burst);
     void'(axi_aw_q.pop_front());
     #1;
     s_axi_awvalid = 1'b0;
@@ -293,24 +293,24 @@ end
 
 initial begin : axi_w_driver
   forever begin
-    axi_burst b;
+    axi_burst burst;
     bit aborted;
     @(posedge clk);
     if (axi_w_q.size() == 0 || !rst_n) continue;
-    b = axi_w_q[0];
+    burst = axi_w_q[0];
     aborted = 0;
     /* verilator unroll_disable */
-    for (int n = 0; n < b.len && !aborted; n++) begin
+    for (int n = 0; n < burst.len && !aborted; n++) begin
       int waited;
       waited = 0;
       axi_gap();
-      if (axi_w_q.size() == 0 || axi_w_q[0] != b) begin
+      if (axi_w_q.size() == 0 || axi_w_q[0] != burst) begin
         aborted = 1;
         break;
       end
-      s_axi_wdata = b.data[n];
-      s_axi_wstrb = b.strb[n];
-      s_axi_wlast = (n == b.len - 1);
+      s_axi_wdata = burst.data[n];
+      s_axi_wstrb = burst.strb[n];
+      s_axi_wlast = (n == burst.len - 1);
       s_axi_wvalid = 1'b1;
       do begin
         @(posedge clk);
@@ -322,26 +322,26 @@ initial begin : axi_w_driver
       s_axi_wvalid = 1'b0;
     end
     if (aborted) continue;
-    axi_bytes_written += 8 * b.len;
+    axi_bytes_written += 8 * burst.len;
     void'(axi_w_q.pop_front());
   end
 end
 
 initial begin : axi_ar_driver
   forever begin
-    axi_burst b;
+    axi_burst burst;
     int waited;
     bit alone;
     @(posedge clk);
     if (axi_ar_q.size() == 0 || !rst_n) continue;
-    b = axi_ar_q[0];
+    burst = axi_ar_q[0];
     axi_gap();
-    if (axi_ar_q.size() == 0 || axi_ar_q[0] != b) continue;
-    s_axi_arid = b.id;
-    s_axi_araddr = b.addr;
-    s_axi_arlen = 8'(b.len - 1);
-    s_axi_arsize = 3'(b.size);
-    s_axi_arburst = b.kind;
+    if (axi_ar_q.size() == 0 || axi_ar_q[0] != burst) continue;
+    s_axi_arid = burst.id;
+    s_axi_araddr = burst.addr;
+    s_axi_arlen = 8'(burst.len - 1);
+    s_axi_arsize = 3'(burst.size);
+    s_axi_arburst = burst.kind;
     s_axi_arvalid = 1'b1;
     alone = axi_r_q.size() == 0;
     waited = 0;
@@ -351,8 +351,8 @@ initial begin : axi_ar_driver
     end while (!(s_axi_arready === 1'b1) && s_axi_arvalid);
     if (!s_axi_arvalid) continue;
     if (alone) axi_wait_ar.push_back(waited - 1);
-    b.addr_cycle = cycle;
-    axi_r_q.push_back(b);
+    burst.addr_cycle = cycle;
+    axi_r_q.push_back(burst);
     void'(axi_ar_q.pop_front());
     #1;
     s_axi_arvalid = 1'b0;
@@ -369,33 +369,34 @@ always @(posedge clk) begin : axi_r_monitor
       if (axi_r_q.size() == 0) begin
         axi_fail("read beat with no burst open");
       end else begin
-        axi_burst b;
+        axi_burst burst;
         int n;
         longint mark;
-        b = axi_r_q[0];
-        n = b.beats_seen;
-        mark = (b.addr_cycle > axi_r_last_cycle) ? b.addr_cycle : axi_r_last_cycle;
+        burst = axi_r_q[0];
+        n = burst.beats_seen;
+        mark = (burst.addr_cycle > axi_r_last_cycle) ? burst.addr_cycle : axi_r_last_cycle;
         axi_wait_r.push_back(int'(cycle - mark) - 1);
         axi_r_last_cycle <= cycle;
-        if (s_axi_rid !== b.id)
-          axi_fail($sformatf("read %08h beat %0d: RID %0h, expected %0h", b.addr, n, s_axi_rid,
-                             b.id));
-        if (s_axi_rresp !== b.resp[n])
-          axi_fail($sformatf("read %08h beat %0d at %08h: RRESP %0d, expected %0d", b.addr, n,
-                             b.beat_addr[n], s_axi_rresp, b.resp[n]));
-        if (s_axi_rlast !== (n == b.len - 1))
-          axi_fail($sformatf("read %08h beat %0d: RLAST %0b", b.addr, n, s_axi_rlast));
-        if (axi_check_data && b.resp[n] != LDSP_RESP_SLVERR)
+        if (s_axi_rid !== burst.id)
+          axi_fail($sformatf("read %08h beat %0d: RID %0h, expected %0h", burst.addr, n, s_axi_rid,
+                             burst.id));
+        if (s_axi_rresp !== burst.resp[n])
+          axi_fail($sformatf("read %08h beat %0d at %08h: RRESP %0d, expected %0d", burst.addr, n,
+                             burst.beat_addr[n], s_axi_rresp, burst.resp[n]));
+        if (s_axi_rlast !== (n == burst.len - 1))
+          axi_fail($sformatf("read %08h beat %0d: RLAST %0b", burst.addr, n, s_axi_rlast));
+        if (axi_check_data && burst.resp[n] != LDSP_RESP_SLVERR)
           for (int lane = 0; lane < 8; lane++)
-          if (b.lanes[n][lane] && s_axi_rdata[8*lane+:8] !== b.data[n][8*lane+:8]) begin
+          if (burst.lanes[n][lane] && s_axi_rdata[8*lane+:8] !== burst.data[n][8*lane+:8]) begin
             axi_fail($sformatf("read %08h beat %0d at %08h: data %016h, expected %016h lanes %02h",
-                               b.addr, n, b.beat_addr[n], s_axi_rdata, b.data[n], b.lanes[n]));
+                               burst.addr, n, burst.beat_addr[n], s_axi_rdata, burst.data[n],
+                               burst.lanes[n]));
             break;
           end
-        b.beats_seen++;
+        burst.beats_seen++;
         axi_bytes_read += 8;
-        if (b.beats_seen == b.len) begin
-          b.done = 1;
+        if (burst.beats_seen == burst.len) begin
+          burst.done = 1;
           void'(axi_r_q.pop_front());
         end
       end
@@ -409,14 +410,15 @@ always @(posedge clk) begin : axi_b_monitor
     if (axi_b_q.size() == 0) begin
       axi_fail("write response with no burst open");
     end else begin
-      axi_burst b;
-      b = axi_b_q[0];
+      axi_burst burst;
+      burst = axi_b_q[0];
       axi_wait_b.push_back(int'(cycle - axi_w_last_cycle) - 1);
-      if (s_axi_bid !== b.id)
-        axi_fail($sformatf("write %08h: BID %0h, expected %0h", b.addr, s_axi_bid, b.id));
-      if (s_axi_bresp !== b.resp[0])
-        axi_fail($sformatf("write %08h: BRESP %0d, expected %0d", b.addr, s_axi_bresp, b.resp[0]));
-      b.done = 1;
+      if (s_axi_bid !== burst.id)
+        axi_fail($sformatf("write %08h: BID %0h, expected %0h", burst.addr, s_axi_bid, burst.id));
+      if (s_axi_bresp !== burst.resp[0])
+        axi_fail($sformatf("write %08h: BRESP %0d, expected %0d", burst.addr, s_axi_bresp,
+                           burst.resp[0]));
+      burst.done = 1;
       void'(axi_b_q.pop_front());
     end
   end

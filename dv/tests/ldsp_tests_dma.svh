@@ -47,7 +47,8 @@ function automatic axi_burst dma_random(bit write, logic [31:0] page, int full_p
   case (kind)
     AXI_FIXED: len = $urandom_range(1, 16);
     AXI_WRAP: len = 2 << $urandom_range(3);
-    default: len = ($urandom_range(9) == 0) ? 4096 / bytes / ($urandom_range(1) + 1) : $urandom_range(1, 24);
+    default:
+    len = ($urandom_range(9) == 0) ? 4096 / bytes / ($urandom_range(1) + 1) : $urandom_range(1, 24);
   endcase
   if (len > 256) len = 256;
   span = bytes * len;
@@ -213,6 +214,7 @@ task automatic test_dma_reset();
   logic [31:0] area = DMA_DTCM_FREE + 'h2000;
   longint started;
   axi_burst first;
+  axi_burst written;
   dma_setup();
   void'(axi_write(area, 256, 3, AXI_INCR));
   void'(axi_read(DMA_DTCM_FREE, 256, 3, AXI_INCR));
@@ -230,28 +232,57 @@ task automatic test_dma_reset();
           "AXI ready or valid high during reset");
   end
 
-  // first cycle after reset, read address driven by hand
+  // first cycle after reset, a read and a write driven by hand
   #1;
   rst_n = 1'b1;
   iss_reset(boot_pc);
   first = axi_new(1'b0, DMA_DTCM_FREE + 'h10, 2, 3, AXI_INCR);
   axi_queue_read(first);
   void'(axi_ar_q.pop_back());
+  written = axi_new(1'b1, DMA_DTCM_FREE + 'h40, 1, 3, AXI_INCR);
+  written.data.push_back({$urandom, $urandom});
+  written.strb.push_back(8'hff);
+  axi_queue_write(written);
+  void'(axi_aw_q.pop_back());
+  void'(axi_w_q.pop_back());
   s_axi_arid = first.id;
   s_axi_araddr = first.addr;
   s_axi_arlen = 8'd1;
   s_axi_arsize = 3'd3;
   s_axi_arburst = AXI_INCR;
   s_axi_arvalid = 1'b1;
+  s_axi_awid = written.id;
+  s_axi_awaddr = written.addr;
+  s_axi_awlen = 8'd0;
+  s_axi_awsize = 3'd3;
+  s_axi_awburst = AXI_INCR;
+  s_axi_awvalid = 1'b1;
+  s_axi_wdata = written.data[0];
+  s_axi_wstrb = 8'hff;
+  s_axi_wlast = 1'b1;
+  s_axi_wvalid = 1'b1;
   started = cycle;
-  do @(posedge clk); while (s_axi_arready !== 1'b1 && cycle - started < 20);
-  check(s_axi_arready === 1'b1, "read address not taken after reset");
-  first.addr_cycle = cycle;
-  axi_r_q.push_back(first);
-  #1;
-  s_axi_arvalid = 1'b0;
+  while ((s_axi_arvalid || s_axi_awvalid || s_axi_wvalid) && cycle - started < 20) begin
+    bit read_taken;
+    bit address_taken;
+    bit data_taken;
+    @(posedge clk);
+    read_taken = s_axi_arvalid && s_axi_arready === 1'b1;
+    address_taken = s_axi_awvalid && s_axi_awready === 1'b1;
+    data_taken = s_axi_wvalid && s_axi_wready === 1'b1;
+    if (read_taken) begin
+      first.addr_cycle = cycle;
+      axi_r_q.push_back(first);
+    end
+    if (address_taken) axi_b_q.push_back(written);
+    #1;
+    if (read_taken) s_axi_arvalid = 1'b0;
+    if (address_taken) s_axi_awvalid = 1'b0;
+    if (data_taken) s_axi_wvalid = 1'b0;
+  end
+  check(!s_axi_arvalid && !s_axi_awvalid && !s_axi_wvalid, "transfer not taken after reset");
   axi_wait_idle(100);
-  check(first.done, "first read after reset did not complete");
+  check(first.done && written.done, "first read or write after reset did not complete");
 
   // the cut areas are rewritten whole, then everything is read back
   axi_clear_waits();
@@ -274,7 +305,7 @@ task automatic expect_log(logic [3:0] array, bit ue, logic [7:0] syndrome, logic
   u_apb.expect_read(LDSP_APB_ELOG_ADDR, addr);
   u_apb.expect_read(LDSP_APB_ELOG_PC, 0);
   u_apb.expect_read(LDSP_APB_STATUS, {29'h0, ue, 2'b01}, 32'h7);
-  check(err_irq === ue, $sformatf("%s: err_irq_o %b, expected %b", what, err_irq, ue));
+  check(err_irq === ue, $sformatf("%s: err_irq_o %burst, expected %burst", what, err_irq, ue));
   u_apb.write_ok(LDSP_APB_ELOG_CLR, 32'h7);
 endtask
 
@@ -285,7 +316,7 @@ task automatic test_dma_poison();
   logic [31:0] paddr_axi = LDSP_AXI_PTCM_BASE + 8 * pword;
   logic [38:0] code;
   logic [31:0] merged;
-  axi_burst b;
+  axi_burst burst;
   dma_setup();
 
   // data TCM: poison, read, partial write, read, full write
@@ -295,10 +326,10 @@ task automatic test_dma_poison();
   expect_log(LDSP_ARR_DTCM, 1, 8'h64, waddr, "DMA read of a poisoned word");
   u_apb.expect_read(LDSP_APB_ERRCNT0 + 4 * LDSP_ARR_DTCM, 1);
 
-  b = axi_new(1'b1, waddr, 1, 3, AXI_INCR);
-  b.data.push_back(64'h1122_3344_a5b6_c7d8);
-  b.strb.push_back(8'h05);
-  axi_queue_write(b);
+  burst = axi_new(1'b1, waddr, 1, 3, AXI_INCR);
+  burst.data.push_back(64'h1122_3344_a5b6_c7d8);
+  burst.strb.push_back(8'h05);
+  axi_queue_write(burst);
   axi_wait_idle();
   expect_log(LDSP_ARR_DTCM, 1, 8'h64, waddr, "partial DMA write of a poisoned word");
   u_apb.expect_read(LDSP_APB_ERRCNT0 + 4 * LDSP_ARR_DTCM, 2);
@@ -307,7 +338,8 @@ task automatic test_dma_poison();
   merged = {iss_dmem[waddr+3], iss_dmem[waddr+2], iss_dmem[waddr+1], iss_dmem[waddr]};
   check(merged[7:0] == 8'hd8 && merged[23:16] == 8'hb6, "model merge of the partial write");
   check(code === {secded_check(32, {32'h0, merged})[6:0] ^ 7'h64, merged},
-        $sformatf("poisoned word after partial write: seen %010h, expected data %08h", code, merged));
+        $sformatf("poisoned word after partial write: seen %010h, expected data %08h", code,
+                  merged));
   void'(axi_read(waddr, 2, 2, AXI_INCR));
   axi_wait_idle();
   expect_log(LDSP_ARR_DTCM, 1, 8'h64, waddr, "DMA read after the partial write");
@@ -323,10 +355,10 @@ task automatic test_dma_poison();
   void'(axi_read(waddr + 8, 1, 3, AXI_INCR));
   axi_wait_idle();
   expect_log(LDSP_ARR_DTCM, 0, flip_syndrome(32, 72'h1 << 9), waddr + 12, "corrected DMA read");
-  b = axi_new(1'b1, waddr + 12, 1, 0, AXI_INCR);
-  b.data.push_back({$urandom, $urandom});
-  b.strb.push_back(8'hff);
-  axi_queue_write(b);
+  burst = axi_new(1'b1, waddr + 12, 1, 0, AXI_INCR);
+  burst.data.push_back({$urandom, $urandom});
+  burst.strb.push_back(8'hff);
+  axi_queue_write(burst);
   axi_wait_idle();
   u_apb.write_ok(LDSP_APB_ELOG_CLR, 32'h7);
   read_data();
@@ -339,10 +371,10 @@ task automatic test_dma_poison();
   void'(axi_read(paddr_axi, 1, 3, AXI_INCR));
   axi_wait_idle();
   expect_log(LDSP_ARR_PTCM, 1, 8'h5b, 8 * pword, "DMA read of a poisoned program word");
-  b = axi_new(1'b1, paddr_axi + 2, 1, 1, AXI_INCR);
-  b.data.push_back({$urandom, $urandom});
-  b.strb.push_back(8'hff);
-  axi_queue_write(b);
+  burst = axi_new(1'b1, paddr_axi + 2, 1, 1, AXI_INCR);
+  burst.data.push_back({$urandom, $urandom});
+  burst.strb.push_back(8'hff);
+  axi_queue_write(burst);
   axi_wait_idle();
   expect_log(LDSP_ARR_PTCM, 1, 8'h5b, 8 * pword, "partial DMA write of a poisoned program word");
   check(read_pword(pword) === ({secded_check(64, {iss_pmem[2*pword+1], iss_pmem[2*pword]}),

@@ -21,7 +21,8 @@ function automatic void kernel_read(string name, int count);
   end
   while ($fgets(text, handle) != 0) if (text.len() > 1 && text.substr(0, 1) != "//") lines++;
   $fclose(handle);
-  if (lines < count) fail($sformatf("kernel data %s holds %0d values, not %0d", name, lines, count));
+  if (lines < count)
+    fail($sformatf("kernel data %s holds %0d values, not %0d", name, lines, count));
   $readmemh(kernel_file(name), kernel_words);
 endfunction
 
@@ -253,8 +254,10 @@ function automatic void asm_fft_output(int inputs[4], int pointer, int agu, int 
   /* verilator unroll_disable */
   for (int s = 0; s < 4; s++) void'(asm_b1(asm_vld_pm(4 + s, pointer, agu, 32)));
   for (int s = 0; s < 4; s++) begin
-    void'(asm_b1(asm_vm((s == 0) ? LDSP_VM_CMULR : LDSP_VM_CMACR, 0, inputs[s], 4 + s, 0, 0, 0, 0)));
-    void'(asm_b1(asm_vm((s == 0) ? LDSP_VM_CMULI : LDSP_VM_CMACI, 0, inputs[s], 4 + s, 0, 0, 0, 0)));
+    void'(asm_b1(asm_vm((s == 0) ? LDSP_VM_CMULR : LDSP_VM_CMACR, 0, inputs[s], 4 + s, 0, 0, 0,
+                        0)));
+    void'(asm_b1(asm_vm((s == 0) ? LDSP_VM_CMULI : LDSP_VM_CMACI, 0, inputs[s], 4 + s, 0, 0, 0,
+                        0)));
   end
   void'(asm_b1(asm_vrd(12, 0, 16)));
   void'(asm_b1(asm_vst(12, 1, store_offset)));
