@@ -30,15 +30,16 @@ Status
      - written
    * - Top-level directed tests
      - written for the scalar slot, loops, exceptions, interrupts, halt and
-       run, reset, memory and the vector slots (below)
+       run, reset, memory, the vector slots, ECC and DMA (below)
    * - Random programs
-     - not written yet
+     - written, five flavours on fixed seeds
    * - Unit testbenches
      - fetch, lsu, vmac, secded, axi, dma, apb and common
    * - Kernel tests against NumPy
-     - inputs and expected outputs written, programs not yet
+     - written for the FIR, dot products and the radix-4 FFT
    * - Target measurements
-     - branch penalty and DMA wait only
+     - FIR MAC-slot use, DMA wait and throughput, branch penalty and issue
+       rate. The correctable-error cost needs replay.
    * - Upset campaign
      - not written yet (needs replay and injection)
    * - Murphi models
@@ -77,29 +78,52 @@ Top-level directed tests
        pipeline register, with the log and trap record checked
    * - ``scalar_reset``
      - reset in mid-run and an access in the first cycle after reset
+   * - ``scalar_issue_rate``
+     - one bundle per cycle for straight-line code of each length
+   * - ``scalar_checker``
+     - the commit checker reports a program that differs from the model's
+       in one immediate (the test passes only if it does)
    * - ``mem_vector_offsets``, ``mem_scalar_sizes``, ``mem_agu``
      - every access size and offset, post-modify modes
    * - ``mem_store_load``, ``mem_store_buffer``
      - loads behind overlapping stores, and odd-halfword vector stores that
        fill the store buffer
+   * - ``mem_ecc``
+     - correctable and uncorrectable data words under loads, a sub-word
+       store and a full-word store
    * - ``vec_valu``, ``vec_readout``, ``vec_complex``
      - the vector ALU, read-out rounding and saturation, complex MACs
    * - ``vec_mac_chain``, ``vec_hazard``
      - MAC chains and read-outs behind MACs, vector dependences
+   * - ``vec_ecc``
+     - vector register and accumulator upsets
+   * - ``kernel_fir``, ``kernel_dot``, ``kernel_fft``
+     - the kernels below
+   * - ``dma_bursts``, ``dma_decerr``, ``dma_poison``
+     - bursts of every type and size with the core halted, decode errors,
+       poisoned words
+   * - ``dma_traffic``, ``dma_wait``
+     - DMA under continuous unaligned vector traffic, the longest wait and
+       the throughput
+   * - ``dma_reset``
+     - reset in mid-burst and AXI access right after reset
 
 Still to write: an E1 hold forced by DMA on every producer distance of a
-forwarded operand, the AXI and APB register checks at the top level, and
-every control register through MTC and MFC.
+forwarded operand, the APB register checks at the top level, and every
+control register through MTC and MFC.
 
 Random programs
 ---------------
 
-A generator in the testbench will draw legal bundles from weighted templates
-(loops, loads and stores near each other's addresses, MAC chains), run them
-on fixed seeds and compare each bundle with the model. A second mode runs
-them under random AXI traffic to the same data TCM region and random
-interrupts, so E1 holds, drain promotion and forwarding across holds are
-exercised. Not written yet.
+A generator in the testbench draws legal bundles from weighted slot
+syllables in random order, with illegal bundles and traps that a handler
+skips, circular post-modify pointers on both AGUs and loops, runs them on
+fixed seeds and compares each bundle with the model. The tests are named
+``random_<flavour>_s<seed>`` (flavours ``alu``, ``mem``, ``vec``, ``mix``
+and ``dma``). The ``dma`` flavour runs while DMA reads the data window and
+writes above it, so that E1 holds, drain promotion and forwarding across
+holds are exercised. Random interrupt lines beside the programs are not
+written yet.
 
 Unit testbenches
 ----------------
@@ -140,8 +164,9 @@ Kernels against NumPy
 A 32-tap complex FIR over 512 samples, a radix-4 FFT and dot products run
 from the data TCM, and the results are compared with NumPy using the
 specified saturation and convergent rounding. ``dv/scripts/kernels.py``
-computes the inputs and expected outputs with NumPy into ``dv/tests/cases``.
-The kernel programs are not written yet.
+computes the inputs and expected outputs with NumPy into ``dv/tests/cases``,
+and ``kernel_fir``, ``kernel_dot`` and ``kernel_fft`` run the programs with
+the commit checker on.
 
 Target measurements
 -------------------
@@ -150,15 +175,15 @@ Each measurement reports its number and fails when it misses the
 specification's limit.
 
 * MAC-slot use in the steady state of the FIR, from MACBUSY and CYCLES,
-  against 85 %. Not written yet.
+  against 85 % (``kernel_fir``).
 * Cost of one correctable error on each kind of read (each array, a fetched
   word in a line-crossing bundle, under DMA traffic to the same TCM), against
   12 cycles. It needs replay. Until then correctable errors trap.
 * DMA wait under continuous unaligned vector loads and stores against 16
-  cycles (``dv/unit/lsu`` measures it at unit level), and the sustained rate
-  against 128 MB/s (``dv/unit/axi`` has a throughput phase). A top-level
-  measurement is not written yet.
-* Taken-branch cost (``scalar_branch_penalty``).
+  cycles, and the sustained rate against 128 MB/s (``dma_wait``, and at
+  unit level ``dv/unit/lsu`` and ``dv/unit/axi``).
+* Taken-branch cost (``scalar_branch_penalty``) and the issue rate
+  (``scalar_issue_rate``).
 
 Upset campaign
 --------------
@@ -200,7 +225,7 @@ Corner cases of the requirements
        banks. One of them is made uncorrectable after the store's check read.
        That word is written with poison and the other normally, ERRIRQ is set
        and the log names the poisoned word. Not
-       written yet at top level.
+       written yet at top level (``mem_ecc`` covers the check read).
    * - A second upset during a replay
      - Flip a second bit in the same word between detection and the repair
        read. The bundle must trap with cause ECC and the hold on interrupts
