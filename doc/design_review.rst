@@ -27,7 +27,7 @@ failing case with it.
      - E1 operand registers recapture every forwarded or committed value
        while E1 holds, and the address and bank set are latched in the first
        E1 cycle.
-     - ``model/ldsp_pipeline.m``, no directed test yet
+     - ``random_dma_s1``, ``model/ldsp_pipeline.m``, no directed test yet
    * - DR-2
      - A taken branch in a one-line loop discards fetched copies of the line
        but not the decrements fetch made for them, so fetch leaves the loop
@@ -92,7 +92,8 @@ failing case with it.
      - One poison rule for every read-modify-write, the scrubber leaves an
        uncorrectable word alone, and poison stays uncorrectable after one
        more flip.
-     - ``dv/unit/lsu``, ``dv/unit/secded``, ``model/ldsp_bankword.m``
+     - ``dma_poison``, ``dv/unit/lsu``, ``dv/unit/secded``,
+       ``model/ldsp_bankword.m``
    * - DR-10
      - A program TCM correctable error repairs first and refetches at
        t + 4, so a line-crossing bundle or a DMA read-modify-write pushes
@@ -115,7 +116,7 @@ failing case with it.
      - medium
      - A DMA beat that lost once ranks above the promoted drain, and on the
        program TCM a beat that lost twice ranks above a redirect fetch.
-     - ``dv/unit/lsu`` (longest DMA wait), ``model/ldsp_bankword.m``
+     - ``dma_wait``, ``dv/unit/lsu``, ``model/ldsp_bankword.m``
    * - DR-13
      - The front-end loop counts, fetch PC and committed PC are unprotected,
        so an upset in the aligner's count exits a loop early and no check
