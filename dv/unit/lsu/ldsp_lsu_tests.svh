@@ -241,6 +241,7 @@ endtask
 // CIRCULAR AND BIT-REVERSED POST-MODIFY
 task automatic test_agu();
   logic [31:0] expect_rev[16] = '{0, 32, 16, 48, 8, 40, 24, 56, 4, 36, 20, 52, 12, 44, 28, 60};
+  int edge_step[3] = '{-12, -4, 4};
   logic [31:0] p;
   op_t o;
 
@@ -259,6 +260,22 @@ task automatic test_agu();
     o.mode = LDSP_LS_MODE_PM;
     o.base = p;
     o.low = {1'b0, 12'(step)};
+    o.check_ptr = 1;
+    o.expect_ptr = next;
+    push(o);
+    p = next;
+  end
+
+  // steps that end exactly on the base, below it and on the end
+  p = 32'h400c;
+  foreach (edge_step[i]) begin
+    logic [31:0] next = p + 32'(edge_step[i]);
+    if (next >= 32'h4000 + 96) next -= 96;
+    else if (next < 32'h4000) next += 96;
+    o = make_op(LDSP_LS_LW, p, '0);
+    o.mode = LDSP_LS_MODE_PM;
+    o.base = p;
+    o.low = {1'b0, 12'(edge_step[i])};
     o.check_ptr = 1;
     o.expect_ptr = next;
     push(o);
