@@ -511,10 +511,11 @@ function automatic void asm_patch(int pc, int target);
   end
   if (sb_at < 0) $fatal(1, "asm_patch: no SB syllable at %04h", p);
   syl = ldsp_iss_pkg::iss_pmem[(sb_at>>2)%8192];
+  // Distances are taken modulo the 32 KiB program space, so code may run across the wrap.
   case (syl[28:23])
-    LDSP_SB_J, LDSP_SB_CALL: syl[22:0] = 23'((target - pc) / 4);
-    LDSP_SB_LOOP, LDSP_SB_LOOPI: syl[12:0] = 13'((target - end_pc) / 4);
-    default: syl[12:0] = 13'((target - pc) / 4);
+    LDSP_SB_J, LDSP_SB_CALL: syl[22:0] = 23'((((target - pc + 'h4000) & 'h7fff) - 'h4000) >>> 2);
+    LDSP_SB_LOOP, LDSP_SB_LOOPI: syl[12:0] = 13'(((target - end_pc) & 'h7fff) >> 2);
+    default: syl[12:0] = 13'((((target - pc + 'h4000) & 'h7fff) - 'h4000) >>> 2);
   endcase
   asm_word(sb_at, syl);
 endfunction

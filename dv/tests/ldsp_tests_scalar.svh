@@ -807,6 +807,121 @@ task automatic test_scalar_parity();
   end
 endtask
 
+// LOOP CORNERS
+// HALT, MTC and RFT in a loop-end bundle, a bundle straddling the loop end, and a jump back
+// into the loop-end bundle after the body was left early.
+task automatic test_scalar_loop_corners();
+  int at;
+  int movi_at;
+  int branch_at;
+  int end_at;
+  int out_at;
+  asm_prologue();
+
+  at = asm_b1(asm_loopi(0, 3, 0));
+  void'(asm_b1(asm_addi(10, 10, 1)));
+  void'(asm_b2(asm_addi(11, 11, 1), asm_halt()));
+  asm_patch(at, asm_here());
+
+  void'(asm_b1(asm_movi(5, 1)));
+  at = asm_b1(asm_loopi(0, 3, 0));
+  void'(asm_b1(asm_addi(12, 12, 1)));
+  void'(asm_b2(asm_mtc(LDSP_CR_LC0, 5), asm_lw(13, 8, 0)));
+  asm_patch(at, asm_here());
+  asm_filler(3);
+  void'(asm_b1(asm_mfc(14, LDSP_CR_LC0)));
+
+  movi_at = asm_b1(asm_movi(6, 0));
+  void'(asm_b1(asm_mtc(LDSP_CR_EPC, 6)));
+  at = asm_b1(asm_loopi(0, 3, 0));
+  void'(asm_b1(asm_addi(15, 15, 1)));
+  void'(asm_b2(asm_rft(), asm_lw(16, 8, 4)));
+  asm_patch(at, asm_here());
+  asm_word(movi_at, asm_movi(6, asm_here() + 4) | 32'h8000_0000);
+  void'(asm_b1(asm_addi(17, 17, 1)));
+  void'(asm_b1(asm_addi(18, 18, 1)));
+
+  at = asm_b1(asm_loopi(0, 3, 0));
+  void'(asm_b1(asm_addi(19, 19, 1)));
+  void'(asm_b2(asm_addi(20, 20, 1), asm_lw(21, 8, 8)));
+  asm_patch(at, asm_here() - 4);
+  void'(asm_b1(asm_addi(22, 22, 1)));
+
+  void'(asm_b1(asm_movi(7, 1)));
+  at = asm_b1(asm_loopi(0, 3, 0));
+  void'(asm_b1(asm_addi(23, 23, 1)));
+  branch_at = asm_b1(asm_bne(7, 0, 0));
+  end_at = asm_b2(asm_addi(24, 24, 1), asm_lw(9, 8, 12));
+  asm_patch(at, asm_here());
+  void'(asm_b1(asm_j(3)));
+  out_at = asm_b1(asm_movi(7, 0));
+  void'(asm_b1(asm_j(0)));
+  asm_patch(asm_here() - 4, end_at);
+  asm_patch(branch_at, out_at);
+  asm_end();
+
+  reset_core();
+  load_program();
+  load_data();
+  clear_trace();
+  iss_check_on = 1;
+  start_core();
+  for (int stop = 0; stop < 3; stop++) begin
+    wait_until_halted(2000);
+    repeat (5) @(posedge clk);
+    start_core();
+  end
+  wait_until_halted(2000);
+  settle();
+  compare_state();
+  check(iss_sreg[10] == 3, $sformatf("HALT loop ran %0d passes", iss_sreg[10]));
+endtask
+
+// PROGRAM COUNTER WRAP
+// Boots from BOOT near the top of program memory; a loop body and its last bundle run across
+// the wrap to address 0, and a jump goes back across it.
+task automatic test_scalar_pc_wrap();
+  int at;
+  int jump_at;
+  int back;
+  asm_org('h7f00);
+  asm_prologue();
+  while (asm_here() != 'h7fe8) void'(asm_b1(asm_addi(24, 24, 1)));
+  at = asm_b1(asm_loopi(0, 3, 0));
+  void'(asm_b1(asm_addi(12, 12, 1)));
+  void'(asm_b1(asm_addi(13, 13, 1)));
+  void'(asm_b1(asm_addi(14, 14, 1)));
+  void'(asm_b1(asm_addi(17, 17, 1)));
+  void'(asm_b2(asm_addi(15, 15, 1), asm_lw(16, 8, 0)));
+  asm_patch(at, asm_here());
+  void'(asm_b3(asm_addi(18, 18, 1), asm_lsnop(), asm_vanop()));
+  jump_at = asm_b1(asm_j(0));
+  asm_org('h7d00);
+  back = asm_b1(asm_addi(19, 19, 1));
+  void'(asm_b2(asm_call(0), asm_lsnop()));
+  asm_patch(back + 4, 'h0040);
+  asm_end();
+  asm_org('h0040);
+  void'(asm_b1(asm_addi(20, 31, 0)));
+  void'(asm_b1(asm_jr(31)));
+  asm_patch(jump_at, back);
+
+  boot_pc = 15'h7f00;
+  reset_core();
+  load_program();
+  load_data();
+  u_apb.write_ok(LDSP_APB_BOOT, 32'h7f00);
+  u_apb.expect_read(LDSP_APB_BOOT, 32'h7f00);
+  clear_trace();
+  iss_check_on = 1;
+  start_core();
+  wait_until_halted(2000);
+  settle();
+  compare_state();
+  boot_pc = '0;
+  check(iss_sreg[15] == 3, $sformatf("wrapping loop ran %0d passes", iss_sreg[15]));
+endtask
+
 // ISSUE RATE
 // Straight-line bundles of each length must commit one per cycle once fetch has caught up.
 task automatic test_scalar_issue_rate();
@@ -930,6 +1045,8 @@ task automatic scalar_test(input string name, output bit known);
     "scalar_reset": test_scalar_reset();
     "scalar_issue_rate": test_scalar_issue_rate();
     "scalar_checker": test_scalar_checker();
+    "scalar_loop_corners": test_scalar_loop_corners();
+    "scalar_pc_wrap": test_scalar_pc_wrap();
     default: known = 0;
   endcase
 endtask
