@@ -18,13 +18,33 @@ typedef struct {
 
 random_mix_t random_mix;
 
+// Half of the sources name one of the last four destinations, so most operands are
+// forwarded from a bundle still in flight.
+int random_recent[4];
+int random_recent_vector[4];
+
 function automatic int random_dest();
-  return $urandom_range(1, 17);
+  int rd = $urandom_range(1, 17);
+  random_recent = '{rd, random_recent[0], random_recent[1], random_recent[2]};
+  return rd;
+endfunction
+
+function automatic int random_vdest();
+  int vd = $urandom_range(15);
+  random_recent_vector = '{vd, random_recent_vector[0], random_recent_vector[1],
+                           random_recent_vector[2]};
+  return vd;
 endfunction
 
 function automatic int random_source();
   int pick = $urandom_range(31);
+  if ($urandom_range(1)) return random_recent[$urandom_range(3)];
   return (pick >= 24 && pick <= 29) ? $urandom_range(17) : pick;
+endfunction
+
+function automatic int random_vsource();
+  if ($urandom_range(1)) return random_recent_vector[$urandom_range(3)];
+  return $urandom_range(15);
 endfunction
 
 function automatic int random_imm13();
@@ -67,7 +87,8 @@ function automatic logic [31:0] random_ls(ref bit [31:0] swrite, ref bit [15:0] 
   bit vector = op == LDSP_LS_VLD || op == LDSP_LS_VST;
   int align = vector ? 2 : (op == LDSP_LS_LW || op == LDSP_LS_SW) ? 4 :
       (op == LDSP_LS_LB || op == LDSP_LS_LBU || op == LDSP_LS_SB) ? 1 : 2;
-  int rt = vector ? $urandom_range(15) : load ? random_dest() : random_source();
+  int rt = (vector && load) ? random_vdest() : vector ? random_vsource() : load ? random_dest() :
+      random_source();
   int mode = $urandom_range(2);
   case (mode)
     0: begin
@@ -95,7 +116,7 @@ endfunction
 
 function automatic logic [31:0] random_vm(ref bit [15:0] vwrite, ref int vcount);
   logic [5:0] opc = 6'($urandom_range(LDSP_VM_VMUL, LDSP_VM_ACLR));
-  int vd = $urandom_range(15);
+  int vd = random_vdest();
   if (opc == LDSP_VM_VRD) begin
     if (vwrite[vd] || vcount >= 2) opc = LDSP_VM_VMAC;
     else begin
@@ -106,8 +127,8 @@ function automatic logic [31:0] random_vm(ref bit [15:0] vwrite, ref int vcount)
     end
   end
   if (opc == LDSP_VM_ACLR) return asm_aclr($urandom_range(3));
-  return asm_vm(opc, $urandom_range(3), $urandom_range(15), $urandom_range(15),
-                $urandom_range(2) == 0, $urandom_range(15), $urandom_range(1), 0);
+  return asm_vm(opc, $urandom_range(3), random_vsource(), random_vsource(), $urandom_range(2) == 0,
+                $urandom_range(15), $urandom_range(1), 0);
 endfunction
 
 function automatic logic [31:0] random_va(ref bit [31:0] swrite, ref bit [15:0] vwrite,
@@ -119,7 +140,7 @@ function automatic logic [31:0] random_va(ref bit [31:0] swrite, ref bit [15:0] 
                           LDSP_VA_VRMIN, LDSP_VA_VSHUF, LDSP_VA_VBCAST, LDSP_VA_VEXT,
                           LDSP_VA_VINS, LDSP_VA_VMOV};
   logic [5:0] opc = ops[$urandom_range(23)];
-  int vd = $urandom_range(15);
+  int vd = random_vdest();
   int rs = random_source();
   int imm = $urandom_range(15);
   bit scalar_out = opc inside {LDSP_VA_VCMPEQ, LDSP_VA_VCMPLT, LDSP_VA_VCMPLE, LDSP_VA_VRSUM,
@@ -134,7 +155,7 @@ function automatic logic [31:0] random_va(ref bit [31:0] swrite, ref bit [15:0] 
     vwrite[vd] = 1;
     vcount++;
   end
-  return asm_va(opc, vd, $urandom_range(15), $urandom_range(15), rs, imm);
+  return asm_va(opc, vd, random_vsource(), random_vsource(), rs, imm);
 endfunction
 
 // BUNDLES
