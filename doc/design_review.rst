@@ -125,28 +125,30 @@ failing case with it.
      - The committed PC and control registers are SECDED code words, and C
        checks every bundle's PC against the successor derived from
        committed state.
-     - ``model/ldsp_pipeline.m``, no directed test yet
+     - ``review_loop_count_upset``, ``review_ctrl_upset``,
+       ``model/ldsp_pipeline.m``
    * - DR-14
      - A correctable error in an address register or an earlier fetched word
        is overtaken by an uncorrectable error in a data read or a later word
        at an address never meant to be read.
      - medium
      - Such secondary errors are ignored and the correctable one is handled.
-     - no test yet
+     - ``review_addr_reg_ce``, ``review_stop_bit_ce``
    * - DR-15
      - Synthesis merges the identical triplicated store-buffer flags, so one
        upset defeats the vote.
      - high
      - The copies sit in a kept wrapper (``ldsp_tmr_reg``), and an injection
        check on the netlist confirms three copies remain.
-     - no test yet
+     - ``dv/unit/tmr`` (netlist check)
    * - DR-16
      - A branch out of a loop into the loop-end line past the end bundle
        makes fetch loop back while the aligner never does, and fetch hangs.
      - high
      - Fetch loops back only when its path entered that line at or before
        the loop-end bundle, and restarts at the aligner's PC on a miss.
-     - ``scalar_loop_exit``, ``dv/unit/fetch``, ``model/ldsp_pipeline.m``
+     - ``review_loop_branch_exit``, ``scalar_loop_exit``, ``dv/unit/fetch``,
+       ``model/ldsp_pipeline.m``
    * - DR-17
      - A program TCM repair ranked above the replay's redirect fetch pushes
        the replay cost past 12 cycles.
@@ -160,4 +162,4 @@ failing case with it.
      - medium
      - A separate trap record (TREC) is written only by a precise ECC trap
        and held until software clears it.
-     - no test yet
+     - ``review_trap_record``

@@ -34,7 +34,7 @@ Status
    * - Random programs
      - written, five flavours on fixed seeds
    * - Unit testbenches
-     - fetch, lsu, vmac, secded, axi, dma, apb and common
+     - fetch, lsu, vmac, secded, axi, dma, apb, common and tmr
    * - Kernel tests against NumPy
      - written for the FIR, dot products and the radix-4 FFT
    * - Target measurements
@@ -157,6 +157,8 @@ Unit testbenches
      - the register map, access types and PSLVERR
    * - ``dv/unit/common``
      - SRAM wrapper, macro models and synchronizer
+   * - ``dv/unit/tmr``
+     - the triplicated store-buffer flags in the synthesized netlist
 
 Kernels against NumPy
 ---------------------
@@ -198,10 +200,10 @@ campaign. Runs in which the upset was overwritten before any read are
 reported separately. Not written yet, and it needs replay, the scrubber and
 injection.
 
-The store-buffer flags are triplicated in ``ldsp_tmr_reg``. A netlist check
-will inject into each copy in the synthesized netlist and confirm that the
-vote masks it, which shows that synthesis kept all three copies. Not written
-yet.
+The store-buffer flags are triplicated in ``ldsp_tmr_reg``. The netlist
+check in ``dv/unit/tmr`` synthesizes the store buffer, confirms three
+distinct flops per flag bit and a voter, and injects into each copy of the
+netlist to show that the vote masks it.
 
 Corner cases of the requirements
 --------------------------------
@@ -244,23 +246,26 @@ Review cases
 Each finding of the design review has a test, listed with the finding. The
 six cases found after the first review get these directed tests:
 
-* Loop counts and PC protection: flip a bit of the aligner, fetch and R loop
-  counts and of the fetch PC while a loop runs. Each must cause a refetch
-  logged as CTRL with source CHECK, and the loop must finish with the right
-  count. Not written yet.
+* Loop counts and PC protection: flips of the loop counts in fetch, the
+  aligner and R, and of the committed control state, while a loop runs. Each
+  must cause a refetch or a logged correction, and the loop must finish with
+  the right count (``review_loop_count_upset``, ``review_ctrl_upset``).
 * Secondary errors: a correctable flip in a load's base register with the
-  word at the wrong address made uncorrectable, and a correctable flip in
-  syllable 0 with an uncorrectable later word. The correctable error must be
-  handled and the other must not be logged. Not written yet.
-* Triplicated flags: the netlist injection check above. Not written yet.
-* Branch into the loop-end line past the end bundle: ``scalar_loop_exit``
-  and the transfers in a loop body of ``dv/unit/fetch``.
+  word at the wrong address uncorrectable, and a correctable flip in a stop
+  bit that runs the bundle on into an uncorrectable word. The correctable
+  error must be handled and the other must not be logged
+  (``review_addr_reg_ce``, ``review_stop_bit_ce``).
+* Triplicated flags: the netlist check of ``dv/unit/tmr``.
+* Branch into the loop-end line past the end bundle, with the loop end at
+  every syllable of its line (``review_loop_branch_exit``,
+  ``scalar_loop_exit`` and the transfers in a loop body of
+  ``dv/unit/fetch``).
 * Replay against a program TCM repair: a correctable error in a fetched word
   with a DMA partial write to the same bank, measuring the replay cost.
   Needs replay.
-* Trap record: an uncorrectable trap followed by a correctable DMA read
-  before software reads TREC. TREC must still hold the trap. Not written
-  yet.
+* Trap record: an uncorrectable trap followed by a logged DMA read of a
+  poisoned word before the handler reads TREC. TREC must still hold the trap
+  (``review_trap_record``).
 
 Model counterexamples
 ---------------------
@@ -313,7 +318,7 @@ directed test, so that the RTL is shown to follow the rule that replaced it.
      - ``scalar_loop_exit``.
    * - Without the PC check at C, an upset in the aligner count commits a
        wrong bundle.
-     - The loop count upsets of the review cases above. Not written yet.
+     - ``review_loop_count_upset``.
    * - A replay hold that ends only at commit survives a trap of the
        replayed bundle.
      - Correctable error, then an uncorrectable one on the replayed bundle
