@@ -118,6 +118,7 @@ draw() {
       echo "# A joined row must be killed by its test (a unit testbench folder or top-level test names)."
       echo "# A waiting row joins once its tests pass on the unmutated design."
       echo "# An equivalent row is proved again on every run by its own eqy file (mutant_<id>.eqy)."
+      echo "# A waived row gives its reason in the note and is not run. At most two rows are waived."
       echo "# A row is removed only when its mutant does not build or its line is gone."
       echo "# Later draws only add rows, each draw under its own seed line."
       printf 'id\tunit\tfile\tline\tclass\toperator\told\tnew\ttest\tstatus\tnote\n'
