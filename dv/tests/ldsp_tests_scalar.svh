@@ -922,6 +922,60 @@ task automatic test_scalar_pc_wrap();
   check(iss_sreg[15] == 3, $sformatf("wrapping loop ran %0d passes", iss_sreg[15]));
 endtask
 
+// APB REGISTERS AND COUNTERS
+task automatic test_scalar_apb();
+  int at;
+  logic [31:0] cycles;
+  bit slverr;
+  asm_prologue();
+  at = asm_b1(asm_loopi(0, 20, 0));
+  void'(asm_b2(asm_vmac(0, 1, 2), asm_addi(10, 10, 1)));
+  void'(asm_b1(asm_lw(11, 8, 0)));
+  void'(asm_b1(asm_add(12, 11, 11)));
+  asm_patch(at, asm_here());
+  void'(asm_b1(asm_vrd(3, 0, 2)));
+  asm_end();
+
+  reset_core();
+  u_apb.expect_read(LDSP_APB_ID, LDSP_ID_VALUE);
+  u_apb.expect_read(LDSP_APB_CTRL, 32'h0);
+  u_apb.expect_read(LDSP_APB_STATUS, 32'h1, 32'hf);
+  u_apb.expect_read(LDSP_APB_BOOT, 32'h0);
+  u_apb.write_ok(LDSP_APB_BOOT, 32'hffff_ffff);
+  u_apb.expect_read(LDSP_APB_BOOT, 32'h7ffc);
+  u_apb.write_ok(LDSP_APB_BOOT, 32'h0);
+  u_apb.write(LDSP_APB_ID, 32'h1, slverr);
+  check(slverr, "write to ID gave no PSLVERR");
+  u_apb.write(LDSP_APB_STATUS, 32'h1, slverr);
+  check(slverr, "write to STATUS gave no PSLVERR");
+  u_apb.write(LDSP_APB_PC, 32'h1, slverr);
+  check(slverr, "write to PC gave no PSLVERR");
+  u_apb.expect_read(12'h018, 32'h0, 32'hffff_ffff, 1);
+  u_apb.expect_read(LDSP_APB_SCRUB_CTRL, 32'h0, 32'hffff_ffff, 1);
+  u_apb.expect_read(LDSP_APB_INJ_ARRAY, 32'h0, 32'hffff_ffff, 1);
+  u_apb.expect_read(LDSP_APB_REPLAYS, 32'h0);
+
+  load_program();
+  load_data();
+  clear_trace();
+  iss_check_on = 1;
+  start_core();
+  wait_until_halted(2000);
+  settle();
+  compare_state();
+  u_apb.expect_read(LDSP_APB_BUNDLES, iss_commits);
+  u_apb.expect_read(LDSP_APB_MACBUSY, 21);
+  u_apb.read(LDSP_APB_CYCLES, cycles, slverr);
+  check(cycles >= iss_commits && cycles < iss_commits + 200,
+        $sformatf("CYCLES %0d for %0d bundles", cycles, iss_commits));
+  u_apb.expect_read(LDSP_APB_PC, {17'h0, iss_pc});
+  u_apb.write_ok(LDSP_APB_BUNDLES, 32'h0);
+  u_apb.write_ok(LDSP_APB_CYCLES, 32'h0);
+  u_apb.expect_read(LDSP_APB_BUNDLES, 32'h0);
+  u_apb.expect_read(LDSP_APB_CYCLES, 32'h0);
+  u_apb.expect_read(LDSP_APB_MACBUSY, 21);
+endtask
+
 // ISSUE RATE
 // Straight-line bundles of each length must commit one per cycle once fetch has caught up.
 task automatic test_scalar_issue_rate();
@@ -1047,6 +1101,7 @@ task automatic scalar_test(input string name, output bit known);
     "scalar_checker": test_scalar_checker();
     "scalar_loop_corners": test_scalar_loop_corners();
     "scalar_pc_wrap": test_scalar_pc_wrap();
+    "scalar_apb": test_scalar_apb();
     default: known = 0;
   endcase
 endtask
