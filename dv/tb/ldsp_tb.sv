@@ -423,6 +423,7 @@ module ldsp_tb;
   `include "ldsp_tests_kernel.svh"
   `include "ldsp_tests_dma.svh"
   `include "ldsp_tests_random.svh"
+  `include "ldsp_tests_review.svh"
 
   function automatic void prepare_memories(int seed);
     void'($urandom(seed));
@@ -440,6 +441,7 @@ module ldsp_tb;
     if (!known) kernel_test(name, known);
     if (!known) dma_test(name, known);
     if (!known) random_test(name, known);
+    if (!known) review_test(name, known);
     if (!known) fail($sformatf("unknown test %s", name));
   endtask
 
