@@ -545,6 +545,15 @@ module ldsp_vmac_tb;
   // TESTS
   `include "ldsp_vmac_tests.svh"
 
+  // WATCHDOG
+  // A pipe that never drains would leave the run waiting forever, so it fails
+  // after a million cycles, about ten times a passing run.
+  initial begin
+    repeat (1000000) @(posedge clk);
+    $display("FAIL watchdog after 1000000 cycles");
+    $fatal(1, "vmac unit test hung");
+  end
+
   initial begin
     rst_n          = 1'b0;
     dec_vm_v_r     = 1'b0;
