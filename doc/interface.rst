@@ -414,7 +414,8 @@ it. ELOG and TREC are also readable by MFC.
      - the commit checks (parity, PC successor, control register code)
 
 ELOG_ADDR holds the byte address of the failing 32-bit data word or 64-bit
-program word, the register index for the scalar file, index*8 + granule for
+program word (for the program TCM its own address, 0x0000 to 0x7ff8, also
+for DMA events), the register index for the scalar file, index*8 + granule for
 the vector file, index*16 + lane for the accumulators, and the entry index
 for the store buffer. It is 0 for PIPE, CTRL and NONE. SLOT is the slot whose
 read or fetch failed (0 SB, 1 LS, 2 VM, 3 VA). A fetch error logs the slot of

@@ -208,7 +208,8 @@ module ldsp_axi #(
 
   // ERROR EVENTS
   // Fields are {ue, array, byte address [17:0], syndrome}. A DTCM beat reports the
-  // first of its two 32-bit words that shows a non-zero syndrome.
+  // first of its two 32-bit words that shows a non-zero syndrome. A PTCM event
+  // carries the program address, as fetch errors do, not the AXI address.
   function [EVENT_W-1:0] dma_event;
     input is_dt;
     input ue;
@@ -223,7 +224,7 @@ module ldsp_axi #(
           ue, LDSP_ARR_DTCM, word, high_word, 2'b00, 1'b0, high_word ? dt_syn[13:7] : dt_syn[6:0]
         };
       end else begin
-        dma_event = {ue, LDSP_ARR_PTCM, word, 3'b000, pt_syn};
+        dma_event = {ue, LDSP_ARR_PTCM, 3'b000, word[14:3], 3'b000, pt_syn};
       end
     end
   endfunction

@@ -284,7 +284,7 @@ module ldsp_axi_tb;
       end
     end else begin
       array = ARR_PTCM;
-      addr  = 32'h0002_0000 + word * 8;
+      addr  = word * 8;  // program address, as fetch errors log it
       syn   = u_pt_tcm.syndrome(word, error);
     end
     expected_events[{error==ERR_UE, array, addr, syn}]++;

@@ -436,7 +436,7 @@ module ldsp_dma_tb;
     expect_event(1'b0, 4'd7, 32'h0000_0100, 8'h07);
     u_ptcm.g_bank[0].u_word0.g_1024x64.u_macro.mem[16][0] ^= 1'b1;
     read_burst(32'h0002_0200, INCR, 3, 0, OKAY);
-    expect_event(1'b0, 4'd1, 32'h0002_0200, 8'h07);
+    expect_event(1'b0, 4'd1, 32'h0000_0200, 8'h07);
 
     // DOUBLE FLIPS ARE UNCORRECTABLE
     // Data bits 4 and 5 give 0x13 ^ 0x15 in the DTCM code; bits 0 and 1 give
@@ -450,7 +450,7 @@ module ldsp_dma_tb;
     expect_event(1'b1, 4'd7, 32'h0000_0204, 8'h06);
     u_ptcm.g_bank[0].u_word1.g_1024x64.u_macro.mem[16][1:0] ^= 2'b11;
     read_burst(32'h0002_0208, INCR, 3, 0, SLVERR);
-    expect_event(1'b1, 4'd1, 32'h0002_0208, 8'h0c);
+    expect_event(1'b1, 4'd1, 32'h0000_0208, 8'h0c);
     strb[0] = 8'h0f;
     write_burst(32'h0002_0208, INCR, 3, 0, data, strb, SLVERR);
     repeat (4) @(negedge clk);
