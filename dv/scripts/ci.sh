@@ -5,6 +5,13 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
 export BUILD=$(realpath -m "${BUILD:-build}")
 export JOBS=${JOBS:-$(nproc)}
+
+# Simulation builds: cached objects, and light C++ optimization because the
+# generated code is large and each run is short
+if command -v ccache > /dev/null; then
+  export OBJCACHE=ccache CCACHE_DIR=$BUILD/ccache
+fi
+export OPT_FAST=${OPT_FAST:--O1} OPT_SLOW=${OPT_SLOW:--O0}
 rm -rf "$BUILD/results"
 mkdir -p "$BUILD/results"
 res=$BUILD/results/checks.txt
