@@ -424,6 +424,7 @@ module ldsp_tb;
   `include "ldsp_tests_dma.svh"
   `include "ldsp_tests_random.svh"
   `include "ldsp_tests_review.svh"
+  `include "ldsp_tests_hold.svh"
 
   function automatic void prepare_memories(int seed);
     void'($urandom(seed));
@@ -442,6 +443,7 @@ module ldsp_tb;
     if (!known) dma_test(name, known);
     if (!known) random_test(name, known);
     if (!known) review_test(name, known);
+    if (!known) hold_test(name, known);
     if (!known) fail($sformatf("unknown test %s", name));
   endtask
 
