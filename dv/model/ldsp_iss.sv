@@ -43,7 +43,6 @@ package ldsp_iss_pkg;
   bit iss_halted;
   bit iss_fatal;
   bit iss_in_trap;
-  int iss_loop_age;  // bundles committed since LS, LE or LC last changed
   logic [7:0] iss_irq_lines;  // synchronized lines, driven by the checker
 
   // INJECTED UPSETS, flip masks over whole code words
@@ -263,7 +262,6 @@ package ldsp_iss_pkg;
     iss_halted = 1;
     iss_fatal = 0;
     iss_in_trap = 0;
-    iss_loop_age = 3;
     iss_irq_lines = '0;
   endfunction
 
@@ -941,8 +939,7 @@ package ldsp_iss_pkg;
         end
         LDSP_SB_MFC: begin
           sb_res = creg_value(int'(sb[12:8]));
-          sb_dc = sb[12:8] == LDSP_CR_CYCLE || sb[12:8] == LDSP_CR_IRQPEND ||
-              (sb[12:8] >= LDSP_CR_LS0 && sb[12:8] <= LDSP_CR_LC1 && iss_loop_age < 3);
+          sb_dc = sb[12:8] == LDSP_CR_CYCLE || sb[12:8] == LDSP_CR_IRQPEND;
           sb_we = 1;
         end
         LDSP_SB_MTC: begin
@@ -1022,7 +1019,6 @@ package ldsp_iss_pkg;
     // NEXT PC AND LOOPS
     r.commit = 1;
     next_pc = end_pc;
-    iss_loop_age++;
     if (taken) begin
       next_pc = target;
     end else if (rft) begin
@@ -1030,7 +1026,6 @@ package ldsp_iss_pkg;
     end else if (loop_set) begin
       next_pc = (loop_cnt == 0) ? loop_le : loop_ls;
     end else if (end_pc == iss_creg[LDSP_CR_LE0][14:0] && iss_creg[LDSP_CR_LC0] != 0) begin
-      iss_loop_age = 0;
       if (iss_creg[LDSP_CR_LC0] > 1) begin
         next_pc = iss_creg[LDSP_CR_LS0][14:0];
         iss_creg[LDSP_CR_LC0]--;
@@ -1042,12 +1037,10 @@ package ldsp_iss_pkg;
         end
       end
     end else if (end_pc == iss_creg[LDSP_CR_LE1][14:0] && iss_creg[LDSP_CR_LC1] != 0) begin
-      iss_loop_age = 0;
       if (iss_creg[LDSP_CR_LC1] > 1) next_pc = iss_creg[LDSP_CR_LS1][14:0];
       iss_creg[LDSP_CR_LC1]--;
     end
     if (loop_set) begin
-      iss_loop_age = 0;
       iss_creg[loop_lvl ? LDSP_CR_LS1 : LDSP_CR_LS0] = {17'h0, loop_ls};
       iss_creg[loop_lvl ? LDSP_CR_LE1 : LDSP_CR_LE0] = {17'h0, loop_le};
       iss_creg[loop_lvl ? LDSP_CR_LC1 : LDSP_CR_LC0] = loop_cnt;

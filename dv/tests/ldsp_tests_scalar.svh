@@ -818,6 +818,12 @@ task automatic test_scalar_loop_corners();
   int out_at;
   asm_prologue();
 
+  // MFC of a loop count right behind its setup and its loop-back must be exact
+  at = asm_b1(asm_loopi(1, 2, 0));
+  void'(asm_b1(asm_mfc(2, LDSP_CR_LC1)));
+  void'(asm_b1(asm_mfc(3, LDSP_CR_LS1)));
+  asm_patch(at, asm_here());
+
   at = asm_b1(asm_loopi(0, 3, 0));
   void'(asm_b1(asm_addi(10, 10, 1)));
   void'(asm_b2(asm_addi(11, 11, 1), asm_halt()));
