@@ -1,0 +1,78 @@
+Loughor-DSP known issues
+========================
+
+This list holds every feature of the specification that is not built yet,
+every target that is missed or not measured, every test that fails, and every
+weakness found by a test, a probe or by reading. Each line gives the reason.
+The tests named here stay in the suite.
+
+Features not built
+------------------
+
+- Replay and repair of correctable errors. A correctable error in a fetched
+  word, a register file, an accumulator or a data read takes the precise trap
+  path (cause ECC) and is logged as correctable. The rules for replay are in
+  the specification but no RTL implements them.
+- The background scrubber for both TCMs. Its APB registers (0x0a0 and 0x0a4)
+  answer PSLVERR and the bank arbiters have its request port tied off.
+- The error-injection registers (0x0c0 to 0x0d0, PSLVERR) and the parity
+  injection control. The testbench flips bits by hierarchical access instead.
+  The fetch buffer has no injection port.
+- A DMA read that finds a correctable word returns corrected data and logs it,
+  but no rewrite of the word is scheduled, because that rewrite belongs to the
+  scrubber.
+- The ``formal`` and ``coverage`` make targets. No SymbiYosys proof of commit
+  atomicity, replay progress or the bank-arbiter bound exists yet, and line,
+  branch and cover-point coverage is not collected.
+
+Targets not met or not measured
+-------------------------------
+
+- The cost of a single correctable error (12 cycles at most) is not measured,
+  because replay is not built.
+- The upset campaign (10,000 single-bit upsets, 99.5 % corrected and logged,
+  every other one trapped) has not been run. Directed upset tests exist for
+  the scalar file, fetched words, control registers, loop counts, parity
+  registers and the store buffer.
+- Timing at 64 MHz is not closed. ``make synth`` maps the core to 275,222
+  SG13G2 cells (4.0 mm2 of standard cells, SRAM macros excluded) and times it
+  at the slow corner before placement. Its worst slack (-55 ns) is dominated
+  by nets that no placement-aware buffering has repaired yet, so it is not a
+  figure of the logic depth. ``make pnr`` does not exist yet.
+- The gate-level check that the synthesized netlist leaves reset with every
+  control output known has not been run.
+
+Failing tests
+-------------
+
+No test of ``dv/tests/ldsp_tests.list`` or ``dv/unit`` failed in the last
+``make ci`` run of this revision, so ``dv/tests/known_fail.list`` is empty.
+
+Weaknesses found
+----------------
+
+- A continuous stream of partial DMA writes to one program TCM bank holds off
+  redirect fetches for as long as it lasts, because a read-modify-write that
+  holds the bank ranks above every fetch. Found by reading the arbiter.
+- If two store-buffer drains in a row each find two poisoned words, one
+  poison event can be lost from the log (the words are still written with the
+  poison code). Found by reading the drain path.
+- A correctable upset in two control words in the same cycle is corrected in
+  both but logged once.
+- Yosys flattens the ``ldsp_tmr_reg`` wrapper, so the three copies of each
+  store-buffer flag survive synthesis only through the ``keep`` attributes on
+  the registers and their processes. ``dv/unit/tmr`` checks this on the
+  generic netlist. The same check on the SG13G2 netlist has not been run.
+- Two of the 29 mutants are waived, each with its reason in
+  ``dv/mutants/mutants.tsv``: a reset value that the first issued bundle
+  overwrites before anything reads it, and a parity flag that is only wrong in
+  the cycle after reset when no bundle is in C.
+- The issue-stage scoreboard covers the scalar and vector registers. The
+  accumulators never stall, so their producers are tracked by the MAC itself,
+  by tag and accumulator index at each of its stages, instead of by a
+  scoreboard entry.
+- ``make ci`` takes longer than the ten minutes it aims at, mostly in the
+  mutant builds of the MAC unit testbench and of the top-level testbench.
+- The reference model does not predict the log after a fatal halt, after a
+  drain-time poison or for DMA events. The tests that make these events
+  check the log fields themselves.
