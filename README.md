@@ -124,7 +124,7 @@ with it. Targets are the specification's.
 | Upset campaign, 10,000 single-bit upsets | 99.5 % corrected and logged, the rest trapped | not run | none |
 | Lint, Verilator `-Wall` and slang | clean | clean | `make lint` |
 | Latches, loops, undriven or multiply driven nets | none | none | `make elab` |
-| One-line RTL mutants killed | every joined row, at most two waived | MUTANTS_FIGURE | `make mutants` |
+| One-line RTL mutants killed | every joined row, at most two waived | 26 of 26 joined rows killed, 1 proved equivalent with eqy, 2 waived | `make mutants` |
 | Murphi, bank-word protocol | no error within five minutes | 876,617 states, no error, under 10 s | `make model` |
 | Murphi, pipeline | no error within five minutes | 5,364,084 states, no error, about 110 s | `make model` |
 | Standard cells after synthesis (SRAM macros excluded) | none set | 275,222 cells, 4.0 mm2 | `make synth` |
