@@ -27,7 +27,7 @@ failing case with it.
      - E1 operand registers recapture every forwarded or committed value
        while E1 holds, and the address and bank set are latched in the first
        E1 cycle.
-     - ``random_dma_s1``, ``model/ldsp_pipeline.m``, no directed test yet
+     - ``hold_forward_sweep``, ``random_dma_s1``, ``model/ldsp_pipeline.m``
    * - DR-2
      - A taken branch in a one-line loop discards fetched copies of the line
        but not the decrements fetch made for them, so fetch leaves the loop
@@ -65,7 +65,8 @@ failing case with it.
      - high
      - Forwarding by producer identity at E1, the E2 accumulator read and
        the E3 accumulate, and the E2 read also takes the value in C.
-     - ``vec_mac_chain``, ``dv/unit/vmac``, ``model/ldsp_pipeline.m``
+     - ``hold_mac_chain_sweep``, ``vec_mac_chain``, ``dv/unit/vmac``,
+       ``model/ldsp_pipeline.m``
    * - DR-7
      - A load reads a word with one flipped bit, DMA then writes the word,
        and a repair from the data kept with the bundle writes the old value

@@ -107,10 +107,15 @@ Top-level directed tests
        the throughput
    * - ``dma_reset``
      - reset in mid-burst and AXI access right after reset
+   * - ``hold_forward_sweep``
+     - a one-cycle E1 hold forced by a DMA beat on the load's bank at every
+       cycle offset, with the base or MAC operand forwarded from an ALU result
+       or a load at distances 1 to 4
+   * - ``hold_mac_chain_sweep``
+     - the same hold swept over a MAC chain with vector loads and over a
+       MAC then read-out chain
 
-Still to write: an E1 hold forced by DMA on every producer distance of a
-forwarded operand, the APB register checks at the top level, and every
-control register through MTC and MFC.
+Still to write: every control register through MTC and MFC.
 
 Random programs
 ---------------
@@ -300,13 +305,13 @@ directed test, so that the RTL is shown to follow the rule that replaced it.
    * - An E1 operand without recapture loses a load result that commits
        while the consumer holds.
      - Load, then a consumer of its result in the next bundle, with a DMA
-       beat on the consumer's bank so that E1 holds when the load is in C.
-       Not written yet.
+       beat on the consumer's bank so that E1 holds when the load is in C
+       (``hold_forward_sweep``).
    * - An E2 accumulator read from the file only starts a MAC from a stale
        value after a one-cycle hold behind another MAC.
      - Two MACs on one accumulator in adjacent bundles, the second held one
        cycle in E1. ``dv/unit/vmac`` runs random holds in MAC chains, and
-       ``vec_mac_chain`` runs the chains at top level.
+       ``hold_mac_chain_sweep`` forces the hold with DMA at top level.
    * - A loop setup that does not reload the fetch and aligner counts makes
        the aligner and R disagree on the first loop-back.
      - A loop setup inside the body of a running loop, then the first
