@@ -25,9 +25,11 @@ lint-slang:
 	slang --top $(TOP) -f $(CORE_F) syn/ldsp_macros_bb.v --error-limit=20
 
 # ELABORATION
+# Yosys recurses deeply on the flattened core and its threads take their stack
+# size from the limit, so the limit is raised for it.
 elab:
 	mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+	ulimit -s 65536 && yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
 
 # SIMULATION
 test: test-unit test-top

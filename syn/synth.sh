@@ -25,6 +25,7 @@ cd "$root"
   echo "stat -liberty $slow_std"
   echo "write_verilog -noattr $out/ldsp_core_syn.v"
 } > "$out/synth.ys"
+ulimit -s 65536
 TMPDIR=/tmp yosys -q -l "$out/yosys.log" -s "$out/synth.ys"
 
 # Fanout buffering before timing, because the netlist from abc has none
