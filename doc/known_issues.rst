@@ -71,6 +71,11 @@ Weaknesses found
   accumulators never stall, so their producers are tracked by the MAC itself,
   by tag and accumulator index at each of its stages, instead of by a
   scoreboard entry.
+- Yosys crashed once (a thread stack overflow) and once spun for minutes in
+  ``opt_clean`` on the flattened core during ``make elab``, on the same
+  design that passed several other runs. ``make elab`` no longer runs
+  ``opt_clean`` and raises the stack limit. The cause inside Yosys was not
+  found.
 - ``make ci`` takes longer than the ten minutes it aims at, mostly in the
   mutant builds of the MAC unit testbench and of the top-level testbench.
 - The reference model does not predict the log after a fatal halt, after a
