@@ -92,7 +92,9 @@ It runs `make lint` (Verilator `-Wall` and slang on the shipped build), the unit
 testbenches and top-level tests of `make test`, `make elab` (Yosys reads the
 whole design and stops on latches, loops and bad nets) and the joined mutants
 of `make mutants`, and ends with a line `N passed, N failed`. The tools are
-Verilator 5.052, slang, Yosys with `read_slang`, and Python 3 with NumPy.
+Verilator 5.052, slang, Yosys with `read_slang`, eqy, Icarus Verilog, rsync,
+ccache and Python 3 with NumPy. `.ci/run` installs the Debian packages of any
+that are missing.
 
 Outside CI: `make model` runs the Murphi models with rumur, and `make synth`
 synthesizes the core to SG13G2 cells with Yosys and times it at the slow corner
@@ -130,6 +132,6 @@ with it. Targets are the specification's.
 | Standard cells after synthesis (SRAM macros excluded) | none set | 275,222 cells, 4.0 mm2 | `make synth` |
 | Setup slack at the slow corner, 64 MHz | not negative | not closed, see known issues | `make synth` |
 
-`make ci` took CI_MINUTES minutes on an idle 8-core machine, against an aim of ten
+`make ci` took 26 minutes through `.ci/run` on a clean clone on this 8-core machine, against an aim of ten
 minutes. Most of it is the mutant builds of the large MAC testbench and of the
 top-level testbench.
