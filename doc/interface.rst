@@ -195,8 +195,7 @@ APB registers
 -------------
 
 Every transfer completes in its access phase without wait states. A read of
-an offset not listed below, or of a register of a feature not built yet,
-returns PSLVERR with PRDATA 0. A write to such an offset or to a read-only
+an offset not listed below returns PSLVERR with PRDATA 0. A write to such an offset or to a read-only
 register returns PSLVERR and has no effect. Write-only registers read as 0
 without error.
 
@@ -310,17 +309,54 @@ without error.
      - REPLAYS
      - RW
      - 0
-     - replays. A write clears it. It stays 0 while replay is not built.
-   * - 0x0a0, 0x0a4
-     - SCRUB_CTRL, SCRUB_STAT
-     - none
-     -
-     - scrubber, not built yet: PSLVERR
-   * - 0x0c0 to 0x0d0
-     - INJ_ARRAY, INJ_INDEX, INJ_MASK0, INJ_MASK1, INJ_ARM
-     - none
-     -
-     - error injection, not built yet: PSLVERR
+     - replays. A write clears it.
+   * - 0x0a0
+     - SCRUB_CTRL
+     - RW
+     - 0
+     - bit 0 DEN (scrub the data TCM), bit 1 PEN (scrub the program TCM),
+       bits 31:16 INTERVAL. A write also clears the SCRUB_STAT flags.
+   * - 0x0a4
+     - SCRUB_STAT
+     - RO
+     - 0
+     - bits 13:0 DPOS (next data word), bits 25:16 PPOS (next program word,
+       bits 11:2 of its word index, see below), bit 28 DFIX and bit 29 PFIX (a
+       correctable word was found and rewritten), bit 30 DUE and bit 31 PUE (an
+       uncorrectable word was found)
+   * - 0x0a8
+     - SCRUB_PASS
+     - RW
+     - 0
+     - bits 15:0 completed data TCM passes, bits 31:16 completed program TCM
+       passes, each wrapping modulo 2^16. A write clears both.
+   * - 0x0c0
+     - INJ_ARRAY
+     - RW
+     - 0
+     - bits 3:0 ARRAY (codes of the ARRAY table), bits 15:8 MASK2 (code bits
+       71:64, program words only)
+   * - 0x0c4
+     - INJ_INDEX
+     - RW
+     - 0
+     - bits 15:0 location of the target word, encoded per array (see below)
+   * - 0x0c8
+     - INJ_MASK0
+     - RW
+     - 0
+     - code bits 31:0 to flip
+   * - 0x0cc
+     - INJ_MASK1
+     - RW
+     - 0
+     - code bits 63:32 to flip
+   * - 0x0d0
+     - INJ_ARM
+     - RW
+     - 0
+     - bit 0 ARMED. A write of 1 arms an injection and a write of 0 disarms
+       it. It reads 1 until the injection has fired.
 
 CYCLES, BUNDLES, MACBUSY, STALLS and REPLAYS wrap modulo 2^32. MACBUSY over
 CYCLES gives the MAC-slot utilisation of a kernel.
@@ -334,8 +370,8 @@ set, OVERFLOW is set as well, and the new event overwrites the other fields.
 When several events arrive in one cycle, all of them count in ERRCNT,
 OVERFLOW is set, and ELOG keeps the highest-ranked one: a precise trap first,
 then an uncorrectable event, and among equals the first of commit,
-control-register check, AXI, data TCM drain, program TCM write, store buffer
-and fatal halt.
+control-register check, AXI, data TCM drain, program TCM write, store buffer,
+scrubber and fatal halt.
 An event that causes a precise ECC trap also writes the trap record (TREC).
 TREC is written only when its VALID bit is clear. A trap while it is set only
 sets TREC OVERFLOW, so the first trap's record is kept until software clears
@@ -405,10 +441,11 @@ it. ELOG and TREC are also readable by MFC.
      - an AXI access
    * - 5
      - SCRUB
-     - the scrubber (not built yet)
+     - the scrubber
    * - 6
      - REPAIR
-     - a repair after replay (not built yet)
+     - not used. A repair logs nothing, because the read that started it has
+       been logged and the replayed read finds whatever the repair left.
    * - 7
      - CHECK
      - the commit checks (parity, PC successor, control register code)
@@ -427,8 +464,8 @@ source CHECK, and a fatal halt as NONE with source CHECK.
 
 ERRIRQ is set by every event that has no bundle to trap and is uncorrectable:
 a drain that finds an uncorrectable word, an uncorrectable DMA read, a DMA
-partial write that wrote poison, an uncorrectable store-buffer entry, and a
-fatal halt. It stays set until ELOG_CLR bit 2 is written. Correctable events
+partial write that wrote poison, an uncorrectable store-buffer entry, an
+uncorrectable word found by the scrubber, and a fatal halt. It stays set until ELOG_CLR bit 2 is written. Correctable events
 and precise traps do not set it.
 
 When a register update and a clear from APB fall in the same cycle, the clear
@@ -475,7 +512,8 @@ holds the bank from the read to the write so that nothing else can land in
 between.
 
 Reads always read whole 64-bit words. A correctable error is corrected in the
-returned data, logged (source DMA) and the beat answers OKAY. An uncorrectable
+returned data, logged (source DMA) and the beat answers OKAY, and the stored
+word is then rewritten corrected by a repair (see Replay and repair). An uncorrectable
 word answers SLVERR on that beat, its data is not valid, and the event is
 logged and sets ERRIRQ. The write response of a burst is SLVERR if any beat
 wrote poison, DECERR if the burst was outside both targets, and OKAY
@@ -515,7 +553,7 @@ Requests that meet
 The store buffer, the DMA port, the core, the scrubber and the repair
 sequences share the banks of both TCMs. Each data TCM bank grants one
 requester per cycle in this order: a read-modify-write already holding the
-bank, a repair, a DMA beat that lost the bank in the previous cycle, the store
+bank, a repair, an injection, a DMA beat that lost the bank in the previous cycle, the store
 drain when the buffer is full or its oldest committed entry has waited eight
 cycles (a promoted drain), the core access in E1, a DMA beat, the store drain,
 and the scrubber. The outcomes seen at the ports follow.
@@ -547,13 +585,13 @@ and the scrubber. The outcomes seen at the ports follow.
    * - The scrubber, a DMA write and a draining store on one bank word in one
        cycle
      - The DMA write and the drain are ordered as above, and the scrubber goes
-       last. It rewrites the word only if its own read, made while it holds
-       the bank, still shows a correctable error, so it never undoes either
-       write. The scrubber is not built yet.
+       last. When its read is correctable it asks for a repair, which
+       re-reads the word while holding the bank and writes only if that read
+       is still correctable, so it never undoes either write.
    * - A repair and any other write on one word
      - The repair re-reads, corrects and writes while holding the bank, and
        writes only if its read still shows a correctable error. Data kept
-       from the original read is never written. Repair is not built yet.
+       from the original read is never written.
    * - A DMA read and a DMA write on one word
      - The channels are independent and the order is free. Each 32-bit data
        word and each 64-bit program word is read whole, either old or new.
@@ -567,21 +605,137 @@ and the scrubber. The outcomes seen at the ports follow.
        still execute as first fetched, also when it replays.
    * - A DMA beat and a fetch on one program TCM bank
      - A read-modify-write holding the bank goes first, then a replay's
-       redirect fetch, then a repair, a DMA beat that lost twice, a redirect
-       fetch, a DMA beat that lost once, a sequential fetch, a fresh DMA beat
-       and the scrubber. While a replay refetches, DMA waits for the replayed
-       bundle's lines.
+       redirect fetch, then a repair, an injection, a redirect fetch that has
+       waited three cycles, a DMA beat that lost twice, a redirect fetch, a
+       DMA beat that lost once, a sequential fetch, a fresh DMA beat and the
+       scrubber. While a replay refetches, DMA waits for the replayed
+       bundle's lines. A stream of partial DMA writes therefore delays a
+       redirect fetch by at most five cycles.
+   * - An injection and any other access on its target word
+     - The injection reads the stored code word, flips the masked bits and
+       writes it back while holding the bank (TCMs), or flips the bits after
+       any write of the same cycle (flop arrays). A write that follows
+       replaces the flipped word, as it would replace an upset.
+   * - A repair and the scrubber on one word
+     - Both use the same atomic re-read, correct and write. The second one to
+       hold the bank finds the word clean and writes nothing.
+   * - A halt request or an interrupt during a replay
+     - Both wait until the replayed bundle commits or traps, then act before
+       the next bundle.
    * - An APB clear and a logged event in one cycle
      - The clear applies first, then the event (see above).
    * - CTRL.RUN and a halt request together
      - The halt wins.
 
-Features not built yet
-----------------------
+Replay and repair
+-----------------
 
-The design above specifies replay and repair of correctable errors, the
-scrubber and error injection. They are not built yet. Until replay exists a
-correctable error in a bundle traps with cause ECC and writes TREC, REPLAYS
-reads 0, and a correctable DMA read is corrected in the returned data but the
-stored word is not rewritten. The scrubber and injection registers answer
-PSLVERR.
+A correctable error in a read of a bundle (a fetched word, a register or
+accumulator operand, a load or the check read of a sub-word store) never
+reaches software. In the cycle that the bundle reaches commit, it and every
+younger bundle are squashed, the event is logged with UE clear (ELOG and
+ERRCNT only, never TREC), REPLAYS counts, and the bundle is fetched again from
+its own PC. The word that the logged event names is repaired before the
+replayed bundle reads it again. Other correctable words that the same bundle
+read are found by the replayed bundle and replayed in turn.
+
+A repair reads the word again while holding its bank or port, corrects it and
+writes it back, and it writes only if that read is still correctable. It
+writes nothing, and logs nothing, when the word has been rewritten in the
+meantime or has become uncorrectable. In the second case the replayed bundle
+reads the uncorrectable word and traps precisely. The same repair rewrites a
+correctable word that a DMA read or the scrubber found.
+
+A bundle replays at most twice in a row. A third correctable error on the same
+bundle, before it commits or traps, takes a precise trap with cause ECC and
+writes TREC with UE clear. From the detection of a replay until the replayed
+bundle commits or traps, halt requests and interrupts wait. Without new upsets
+a replayed bundle reaches commit eight cycles after the detection, plus any
+cycles its memory access is held in E1 by other requesters, so a single
+correctable error adds at most 12 cycles to a run.
+
+Store-buffer entries are not replayed. A correctable error in an entry's
+data, address or masks is corrected as the entry drains and logged (array
+STBUF, source DRAIN, ELOG_ADDR the entry index). An uncorrectable one follows
+the poison rule.
+
+Scrubber
+--------
+
+The scrubber walks both TCMs in the background, one word at a time, in
+increasing address order and then round again. The data TCM walk (DEN) and
+the program TCM walk (PEN) are separate and run side by side. Each walk
+requests its next word INTERVAL cycles after its last read was granted, at the
+lowest rank of the bank arbiter. A clean word is left alone. A correctable word
+is logged (source SCRUB, UE clear) and rewritten by a repair. An uncorrectable
+word is logged (source SCRUB, UE set), sets ERRIRQ and is left as it is, so
+poison stays poison. Each finding counts in ERRCNT of its array, with
+ELOG_ADDR the byte address of the word and ELOG_PC 0.
+
+Both walks are off after reset and start at word 0. Clearing an enable stops
+that walk after the read in flight, and setting it again resumes at the
+position held in SCRUB_STAT. A pass ends when the walk wraps from the last word
+to word 0. Without competing traffic a pass takes (INTERVAL + 1) cycles per
+word: 16,384 cycles for the data TCM and 4,096 for the program TCM at INTERVAL
+0. The program walk visits every 64-bit word, and PPOS shows bits 11:2 of the
+next word index, that is its row within the two line banks.
+
+Error injection
+---------------
+
+Software flips chosen bits of one stored code word, so that detection,
+correction, logging and replay run as for an upset. INJ_ARRAY names the
+array, INJ_INDEX the word and INJ_MASK0, INJ_MASK1 and MASK2 the code bits to
+flip. One set bit makes a correctable error and two make an uncorrectable
+one. A code word is ``{check, data}``, so for a 39-bit word the mask bits 38:32
+(INJ_MASK1 bits 6:0) are its check bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 48 40
+
+   * - ARRAY
+     - INJ_INDEX
+     - Fires
+   * - PTCM
+     - byte address of the 64-bit word (0x0000 to 0x7ff8)
+     - when its repair-rank read-modify-write is granted
+   * - FBUF
+     - entry * 2 + word (entries 0 to 3 of the fetch buffer, word 0 or 1)
+     - in the next cycle
+   * - PIPE
+     - unit * 8 + stage, with unit 0 the bundle and PC copy, 1 SB, 2 LS,
+       3 VM, 4 VA, and stage 0 R (unit 0 only), 1 E1, 2 E2, 3 E3, 4 C.
+       Any set mask bit flips the register's parity bit once.
+     - in the next cycle in which that register holds a bundle
+   * - SRF
+     - register index
+     - in the next cycle
+   * - VRF
+     - index * 8 + granule
+     - in the next cycle
+   * - ACC
+     - index * 16 + lane
+     - in the next cycle
+   * - DTCM
+     - byte address of the 32-bit word
+     - when its repair-rank read-modify-write is granted
+   * - STBUF
+     - entry * 16 + field, with field 0 to 8 the data words of the entry and
+       9 its address and mask word
+     - in the next cycle
+   * - CTRL
+     - protected word 0 to 18: control registers 0 to 16, SCRATCH as 17 and
+       the committed PC as 18
+     - in the next cycle
+
+"The next cycle" is the cycle after the APB access phase that writes INJ_ARM.
+A TCM injection reads the stored code word, flips the masked bits without
+correcting it, and writes it back while holding the bank, at the rank just
+below the repair. A flop array is flipped after any write of the same cycle.
+An injection fires once, and INJ_ARM then reads 0. Writes to the other
+injection registers while ARMED is set change the injection that will fire.
+An ARRAY of NONE or an index outside the array fires in the next cycle and
+changes nothing. The injection writes only the raw code word, so no read
+bypasses its check.
+

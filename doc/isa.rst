@@ -811,9 +811,10 @@ have caused others wins:
 * The error that ranks first is the one logged.
 
 A correctable error is repaired and the bundle replays with no software
-involvement and no trap. Replay is not built yet, and in the present design a
-correctable error traps with cause ECC like an uncorrectable one. An ECC
-error in a read whose value a forward replaced is never raised.
+involvement and no trap. Software sees only the error log, ERRCNT and REPLAYS.
+A bundle replays at most twice in a row, and a third correctable error before
+it commits traps with cause ECC. An ECC error in a read whose value a forward
+replaced is never raised.
 
 Trap entry saves EPC = PC of the bundle and writes CAUSE, then sets PIE = IE,
 IE = 0 and PC = TVEC. The bundle changes nothing else.
@@ -836,7 +837,7 @@ IE = 0 and PC = TVEC. The bundle changes nothing else.
      - the TRAP instruction (``imm8`` is for the handler to read)
    * - ECC
      - 4
-     - an uncorrectable error, or a correctable one while replay is absent
+     - an uncorrectable error, or a third correctable error on one bundle
    * - interrupt
      - 0x80000000 + 16 + line
      - interrupt line 0 to 7

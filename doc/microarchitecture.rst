@@ -179,9 +179,10 @@ Each program TCM bank (even and odd lines) grants:
 
 The replay's fetch ranks above the repair because a repair first would push a
 replay past its cycle budget. DMA and the scrubber stay off the program TCM
-from the start of a replay until the replayed bundle's lines are in. Replay
-is not built yet, so the present arbiter has no replay fetch, and its repair
-and scrubber inputs are tied off.
+from the start of a replay until the replayed bundle's lines are in. An
+injection ranks directly below the repair on both TCMs. A redirect fetch that
+has waited three cycles ranks directly below the injection, so a stream of
+partial DMA writes cannot hold it off.
 
 Fetch and loop counts
 ---------------------
@@ -243,29 +244,53 @@ have sent the access to an address that was never meant to be read.
 Replay and repair
 -----------------
 
-Replay is not built yet. Until it is, a correctable error traps with cause
-ECC exactly as an uncorrectable one does, and writes the trap record. The
-sequence below is what the commit unit will do.
+A correctable error is handled without software by squashing the bundle,
+repairing the word and fetching the bundle again.
 
-* Cycle t: C finds a correctable error. The bundle and all younger ones are
-  squashed, the event is logged, REPLAYS counts, and interrupts and halt
-  requests are held.
-* Cycle t + 1: fetch restarts at the bundle's PC with a two-line redirect
-  read, without waiting for any repair. For an error in a fetched word, the
-  corrected word is kept with its address from D, and the fetch buffer
-  substitutes it for the flagged word when the replay fetch brings that line
-  in.
-* From t + 1: every flagged word is repaired. A repair is an atomic
-  re-read, correct and write that holds the bank or port, and it writes only
-  if the re-read still shows a correctable error. Data kept from the original
-  read is never written into an array. The data TCM is repaired through the
-  bank arbiter (done by t + 3), the program TCM through its port after the
-  replay fetch has been granted, and the register files through a repair
-  access while the pipeline is empty, before the replayed bundle reaches R
-  at t + 4.
-* Cycle t + 8: the replayed bundle reaches C. If a repair read found the word
-  uncorrectable (a second upset), the bundle traps instead. The interrupt and
-  halt hold ends when the replayed bundle commits or traps.
+* Cycle t: C finds that the first-ranked error of the bundle is correctable
+  (``cm_replay``). The bundle and all younger ones are squashed, fetch
+  restarts at the bundle's PC (the committed PC), the event is logged without
+  a trap record, REPLAYS counts, and interrupts and halt requests are held.
+  C hands the logged word (array and location) to the repair sequencer
+  (``ldsp_repair``).
+* Cycle t + 1: the replay's redirect fetch reads the bundle's line and the
+  next one at the second rank of the program TCM arbiter.
+* Register files (t + 1): the pipeline is empty, so the sequencer re-reads
+  the word through the file's own repair port, and the file writes the
+  corrected code word at the end of that cycle if the re-read is still
+  correctable. The replayed bundle reads the file in R at t + 4.
+* Data TCM (from t + 1): the sequencer requests a repair at the second rank
+  of the bank arbiter. The bank reads the word, holds itself, and two cycles
+  after the grant writes the corrected word if the read was correctable. A
+  load of the replayed bundle reaches E1 at t + 5 and holds while the bank
+  is held, so it always reads the repaired word.
+* Program TCM (from t + 1): the repair of a fetched word ranks below the
+  replay's redirect fetch and starts once that fetch has been granted. The
+  fetch unit keeps the raw and the corrected code word of the last fetched
+  word that D found correctable, with its address. When the replay fetch
+  brings in that word unchanged, the corrected word is written into the
+  fetch buffer instead, so the replay does not wait for the repair. DMA and
+  the scrubber stay off the program TCM from t until the replayed bundle's
+  lines are in the fetch buffer.
+* Cycle t + 8: the replayed bundle reaches C. Absent new upsets it commits,
+  and the hold ends. If a repair found the word uncorrectable (a second
+  upset), the replayed read is uncorrectable too, the bundle traps, and the
+  hold ends as well.
+
+C counts replays of the bundle at its head. A bundle that finds a correctable
+error a third time before it commits or traps takes a precise ECC trap
+instead, so a bundle makes progress even when a repair cannot clear its
+error. The count clears when a bundle commits or traps.
+
+The sequencer handles one repair at a time. The data TCM has three repair
+clients, served in this order: the replay, the rewrite of a correctable word
+found by a DMA read, and the scrubber's fix. A repair never carries data from
+the original read, so a write that reached the word in between is kept.
+
+Injection uses the same bank paths. A TCM injection is a read-modify-write
+that writes the raw word with the masked bits flipped, at the rank below the
+repair. Flop arrays take an injection as an XOR on the stored word after any
+write of the same cycle.
 
 Model checking
 --------------
