@@ -4,7 +4,8 @@ Loughor-DSP design review
 The architecture was reviewed against the requirements by working concrete
 cases through it. Every finding below has a failing case and a fix now in the
 specification. DR-1 to DR-12 came from the review of the first architecture,
-and DR-13 to DR-18 from the review of the changes that followed. The last
+DR-13 to DR-18 from the review of the changes that followed, and DR-19 to
+DR-25 from the review of the replay, repair, scrubber and injection plan. The last
 column names the test or run that covers each one: a top-level test of
 ``dv/tests/ldsp_tests.list``, a unit testbench under ``dv/unit``, or a
 Murphi model, which also checks the rule that the fix replaced and finds the
@@ -164,3 +165,64 @@ failing case with it.
      - A separate trap record (TREC) is written only by a precise ECC trap
        and held until software clears it.
      - ``review_trap_record``
+   * - DR-19
+     - A replayed load waits in E1 behind a burst of partial DMA writes to its
+       bank. Each beat loses to the previous beat's hold, is promoted as a
+       beat that lost, and outranks the core, so the load waits for the whole
+       burst and the 12-cycle replay bound fails.
+     - high
+     - A DMA beat is promoted only after it lost to the core access or a
+       drain. While the core access waits for a held bank, no lower-ranked
+       requester starts a read-modify-write on any bank it needs.
+     - no test yet
+   * - DR-20
+     - Partial DMA writes that alternate between the two program TCM line
+       banks keep one of them held at all times, and a redirect fetch, which
+       needs both, is never granted.
+     - high
+     - A redirect fetch that has waited three cycles reserves both line
+       banks, and no new hold starts on either.
+     - no test yet
+   * - DR-21
+     - A read-modify-write or an injection on a program TCM line bank in the
+       detection cycle delays the replay's redirect fetch by up to three
+       cycles, which the replay budget left out.
+     - medium
+     - DMA and injection stay off the program TCM from the detection cycle
+       until the replayed lines are in, and the stated bound includes the
+       replay fetch's wait.
+     - no test yet
+   * - DR-22
+     - Reset asserted during a TCM read-modify-write drops the write after
+       the injection was already reported, and the specification said reset
+       leaves TCM contents unchanged.
+     - medium
+     - A read-modify-write in progress at reset is abandoned and the word
+       keeps its old value. A reset edge inside the macro's setup window is
+       not covered, which the known issues list.
+     - no test yet
+   * - DR-23
+     - A 64-bit DMA read that finds two correctable words, or the scrubber
+       finding correctable words in successive reads, needs more rewrites
+       than the repair clients can hold.
+     - medium
+     - The DMA rewrite client holds both words of a beat, and no further DMA
+       read is granted while it is full. The scrubber waits for its fix slot
+       before its next read.
+     - no test yet
+   * - DR-24
+     - A DMA beat waits behind a promoted drain, a replay repair, a DMA
+       rewrite, a scrubber fix and an injection on one bank, 18 cycles in all.
+     - low
+     - A DMA beat that has waited eight cycles ranks above the injection and
+       the DMA rewrite and scrubber fix clients. Only the replay repair and a
+       hold already in progress stay above it.
+     - no test yet
+   * - DR-25
+     - One cycle can produce four poison events: the two edge words of a
+       straddling drain and two partial words of a DMA beat. Two event
+       slots lose two of them from ERRCNT.
+     - low
+     - The drain and the DMA port each report up to two words per cycle in
+       their own event slots, and every slot counts in ERRCNT.
+     - no test yet

@@ -160,9 +160,10 @@ registers, the error log, the trap record, the error counters and the
 performance counters, and sets BOOT to 0. The scalar registers, vector
 registers and accumulators are cleared to zero with valid check bits. The
 contents of both TCMs are not changed and are undefined after power-up, so
-software writes every word before reading it. The synchronizers clear to 0, so
-``run_i`` held high through reset counts as a rising edge after reset and
-starts the core.
+software writes every word before reading it. A read-modify-write in progress
+on a TCM bank when reset asserts is abandoned, and the word keeps its old
+value. The synchronizers clear to 0, so ``run_i`` held high through reset
+counts as a rising edge after reset and starts the core.
 
 The AXI ready outputs rise at the first rising edge of ``clk`` after
 ``rst_n`` is released. An AXI transfer presented in the first cycle after
@@ -531,8 +532,11 @@ unaligned vector traffic from the core.
 The poison rule
 ~~~~~~~~~~~~~~~
 
-One rule covers every read-modify-write, whether a store drain of a partial
-word, a partial DMA write or a repair. When its read is uncorrectable, the new
+One rule covers every read-modify-write that merges new bytes, whether a
+store drain of a partial word or a partial DMA write. (A repair, a scrubber fix
+and an injection merge nothing. A repair writes only when its read is
+correctable, and an injection writes the raw word it read with the masked bits
+flipped.) When its read is uncorrectable, the new
 bytes are merged into the data as read, and the word is written with check
 bits encode(data) XOR P (the poison code, defined with the SECDED code in the
 instruction set specification). The event is logged and sets ERRIRQ, and a
