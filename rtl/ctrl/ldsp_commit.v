@@ -107,6 +107,11 @@ module ldsp_commit (
     input wire [31:0] ec_trec_pc,
     input wire [31:0] ec_cycles,
 
+    // CONTROL WORD INJECTION
+    input wire        ij_ctrl_fire,
+    input wire [15:0] ij_index,
+    input wire [38:0] ij_mask,
+
     // PIPELINE CONTROL
     output wire        cm_commit_c,
     output wire        cm_squash,
@@ -142,10 +147,16 @@ module ldsp_commit (
     output reg  [ 7:0] cm_ev_syn,
     output wire [14:0] cm_ev_pc,
     output wire        cm_ev_trap,
-    output wire        cm_rev_valid,  // control-state upset, array CTRL
-    output wire        cm_rev_ue,
-    output wire [ 7:0] cm_rev_syn,
+    output wire [ 1:0] cm_rev_valid,  // control-state upsets, array CTRL, two slots
+    output wire [ 1:0] cm_rev_ue,
+    output wire [15:0] cm_rev_syn,
     output wire        cm_fatal_ev,
+
+    // REPLAY
+    output wire        cm_replay,
+    output wire [ 3:0] cm_rep_array,
+    output wire [31:0] cm_rep_addr,
+    output wire        cm_replay_hold,
 
     // COMMIT TRACE
     output wire         cm_trc_v,
@@ -153,6 +164,7 @@ module ldsp_commit (
     output wire         cm_trc_trap,
     output wire         cm_trc_irq,
     output wire         cm_trc_refetch,
+    output wire         cm_trc_replay,
     output wire [ 31:0] cm_trc_cause,
     output wire [ 14:0] cm_trc_pc,
     output wire [ 14:0] cm_trc_next_pc,
@@ -188,6 +200,7 @@ module ldsp_commit (
   localparam integer WordScratch = 17;
   localparam integer WordPc = 18;
   localparam [LDSP_PC_W-1:0] PcAlign = ~15'd3;
+  localparam [1:0] ReplayLimit = 2'd2;
 
   // TVEC, AGU, IRQEN and SCRATCH change only through MTC.
   localparam [NWords-1:0] MtcOnly = (19'd1 << LDSP_CR_TVEC) | (19'd63 << LDSP_CR_AM0) |
@@ -228,23 +241,28 @@ module ldsp_commit (
   reg  [     NWords-1:0] cr_we;
   reg  [NWords*XLen-1:0] cr_wdata;
   wire [NWords*XLen-1:0] cr_rdata;
-  wire                   cr_ce;
   wire                   cr_ue;
-  wire [            6:0] cr_err_syn;
+  wire [            1:0] cr_err_valid;
+  wire [            1:0] cr_err_ue;
+  wire [           13:0] cr_err_syn;
 
   ldsp_ctrl_regs #(
       .N       (NWords),
       .MTC_ONLY(MtcOnly)
   ) u_ctrl_regs (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .cr_we      (cr_we),
-      .cr_wdata   (cr_wdata),
-      .cr_mtc_data(mtc_value),
-      .cr_rdata   (cr_rdata),
-      .cr_ce      (cr_ce),
-      .cr_ue      (cr_ue),
-      .cr_err_syn (cr_err_syn)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cr_we       (cr_we),
+      .cr_wdata    (cr_wdata),
+      .cr_mtc_data (mtc_value),
+      .ij_ctrl_fire(ij_ctrl_fire),
+      .ij_index    (ij_index),
+      .ij_mask     (ij_mask),
+      .cr_rdata    (cr_rdata),
+      .cr_ue       (cr_ue),
+      .cr_err_valid(cr_err_valid),
+      .cr_err_ue   (cr_err_ue),
+      .cr_err_syn  (cr_err_syn)
   );
 
   wire [XLen-1:0] status = cr_rdata[LDSP_CR_STATUS*XLen+:XLen];
@@ -267,6 +285,7 @@ module ldsp_commit (
   reg halt_pend_q;
   reg run_prev_q;
   reg [2:0] loop_hist_q;  // loop registers changed 1, 2 and 3 cycles ago
+  reg [1:0] replay_count_q;  // replays of the bundle at the committed PC
 
   wire running = !halted_q;
   wire halt_req = sync_halt || halt_pend_q || apb_halt_req;
@@ -316,22 +335,35 @@ module ldsp_commit (
     end
   end
 
+  // REPLAY DECISION
+  // The first-ranked read error decides. A correctable one replays unless the
+  // bundle has replayed twice already, and then it traps like any ECC error.
+  wire first_ue;
+  wire replay_busy = (replay_count_q != 2'd0);
+  wire replay_limit = (replay_count_q == ReplayLimit);
+  wire ecc_replay = ecc_err && !first_ue && !replay_limit;
+
   // OUTCOME
+  // Halt requests and interrupts wait while a replayed bundle is on its way
+  // back to C, so the replay cannot be overtaken.
   wire ctrl_fatal = cr_ue && !fatal_q;
   wire take_refetch = bundle && !ctrl_fatal && refetch;
-  wire take_exc = bundle && !ctrl_fatal && !refetch && exception;
+  wire take_replay = bundle && !ctrl_fatal && !refetch && ecc_replay;
+  wire take_exc = bundle && !ctrl_fatal && !refetch && exception && !ecc_replay;
   wire quiet = !ctrl_fatal && !(bundle && (refetch || exception));
-  wire take_halt = running && halt_req && quiet;
-  wire take_irq = bundle && quiet && !halt_req && irq_pending;
+  wire halt_act = halt_req && !replay_busy;
+  wire irq_act = irq_pending && !replay_busy;
+  wire take_halt = running && halt_act && quiet;
+  wire take_irq = bundle && quiet && !halt_act && irq_act;
   wire trap_entry = take_exc || take_irq;
   wire nested_fatal = trap_entry && in_entry_q;
   wire enter_fatal = ctrl_fatal || nested_fatal;
-  wire commit = bundle && quiet && !halt_req && !irq_pending;
+  wire commit = bundle && quiet && !halt_act && !irq_act;
   wire serialize = commit && (sc_mtc_c || sc_rft_c || sc_halt_c);
   wire halt_now = take_halt || (commit && sc_halt_c) || enter_fatal;
 
   assign cm_commit_c = commit;
-  assign cm_squash   = halted_q || take_refetch || trap_entry || halt_now || serialize;
+  assign cm_squash = halted_q || take_refetch || take_replay || trap_entry || halt_now || serialize;
   assign cm_fetch_en = running;
 
   // SUCCESSOR AND LOOP RULE
@@ -445,13 +477,14 @@ module ldsp_commit (
   // RUN STATE REGISTERS
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      halted_q    <= 1'b1;
-      fatal_q     <= 1'b0;
-      booted_q    <= 1'b0;
-      in_entry_q  <= 1'b0;
-      halt_pend_q <= 1'b0;
-      run_prev_q  <= 1'b0;
-      loop_hist_q <= 3'b000;
+      halted_q       <= 1'b1;
+      fatal_q        <= 1'b0;
+      booted_q       <= 1'b0;
+      in_entry_q     <= 1'b0;
+      halt_pend_q    <= 1'b0;
+      run_prev_q     <= 1'b0;
+      loop_hist_q    <= 3'b000;
+      replay_count_q <= 2'd0;
     end else begin
       run_prev_q  <= sync_run;
       loop_hist_q <= {loop_hist_q[1:0], loop_change};
@@ -470,6 +503,10 @@ module ldsp_commit (
 
       if (halted_q || take_halt) halt_pend_q <= 1'b0;
       else if (apb_halt_req) halt_pend_q <= 1'b1;
+
+      // The count survives refetches of the replayed bundle.
+      if (commit || trap_entry || enter_fatal) replay_count_q <= 2'd0;
+      else if (take_replay) replay_count_q <= replay_count_q + 2'd1;
     end
   end
 
@@ -588,6 +625,8 @@ module ldsp_commit (
   reg [1:0] parity_slot;
   integer read;
 
+  assign first_ue = first_read[ErrW-1];
+
   always @(*) begin
     first_read = {ErrW{1'b0}};
     for (read = NReads - 1; read >= 0; read = read - 1) begin
@@ -614,7 +653,7 @@ module ldsp_commit (
         8'd0
       };
     end else begin
-      cm_ev_valid = take_exc && ecc_err;
+      cm_ev_valid = (take_exc || take_replay) && ecc_err;
       {cm_ev_ue, cm_ev_array, cm_ev_source, cm_ev_slot, cm_ev_addr, cm_ev_syn} = first_read;
     end
   end
@@ -623,12 +662,18 @@ module ldsp_commit (
   assign cm_ev_pc = take_refetch ? pc : iss_pc_c;
   assign cm_ev_trap = take_exc && ecc_err;
 
-  // CONTROL STATE UPSET EVENT
+  // REPLAY OUTPUTS
+  assign cm_replay = take_replay;
+  assign cm_rep_array = first_read[ErrW-2-:4];
+  assign cm_rep_addr = first_read[8+:XLen];
+  assign cm_replay_hold = take_replay || replay_busy;
+
+  // CONTROL STATE UPSET EVENTS
   // An uncorrectable word stays uncorrectable, so it is logged once, on the
-  // way into the fatal halt.
-  assign cm_rev_valid = ctrl_fatal || (cr_ce && !cr_ue);
-  assign cm_rev_ue = cr_ue;
-  assign cm_rev_syn = {1'b0, cr_err_syn};
+  // way into the fatal halt. Corrected words are logged as they are fixed.
+  assign cm_rev_valid = cr_err_valid & (~cr_err_ue | {2{ctrl_fatal}});
+  assign cm_rev_ue = cr_err_ue;
+  assign cm_rev_syn = {1'b0, cr_err_syn[13:7], 1'b0, cr_err_syn[6:0]};
   assign cm_fatal_ev = enter_fatal;
 
   // COMMIT TRACE
@@ -648,6 +693,7 @@ module ldsp_commit (
   assign cm_trc_trap = trap_entry;  // interrupts included, cm_trc_irq tells them apart
   assign cm_trc_irq = take_irq;
   assign cm_trc_refetch = take_refetch;
+  assign cm_trc_replay = take_replay;
   assign cm_trc_cause = trap_entry ? trap_cause : {XLen{1'b0}};
   assign cm_trc_pc = iss_pc_c;
   assign cm_trc_next_pc = next_pc;

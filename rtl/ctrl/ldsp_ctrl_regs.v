@@ -11,18 +11,25 @@ module ldsp_ctrl_regs #(
     input wire [N*32-1:0] cr_wdata,
     input wire [    31:0] cr_mtc_data,
 
+    // INJECTION
+    input wire        ij_ctrl_fire,
+    input wire [15:0] ij_index,
+    input wire [38:0] ij_mask,
+
     // READ, CORRECTED
     output wire [N*32-1:0] cr_rdata,
 
-    // UPSETS
-    output wire       cr_ce,
-    output wire       cr_ue,
-    output reg  [6:0] cr_err_syn
+    // UPSETS, two report slots
+    output wire        cr_ue,
+    output wire [ 1:0] cr_err_valid,
+    output wire [ 1:0] cr_err_ue,
+    output reg  [13:0] cr_err_syn
 );
 
   localparam integer K = 32;
   localparam integer R = 7;
   localparam integer CodeW = K + R;
+  localparam integer Slots = 2;
 
   reg [CodeW-1:0] cm_creg_mem_q[0:N-1];  // {check, data}, upset hook for the testbench
 
@@ -45,6 +52,17 @@ module ldsp_ctrl_regs #(
   wire [N*R-1:0] word_syn;
   wire [N*K-1:0] next_data;
   wire [N*R-1:0] next_check;
+
+  // REPORTED WORDS
+  // Two failing words are reported and corrected per cycle, the lowest
+  // uncorrectable one first, then the lowest of the rest. A third waits a
+  // cycle in place, still read corrected, so that each upset counts once.
+  wire [  N-1:0] failing = word_ce | word_ue;
+  wire [  N-1:0] first_pick = (|word_ue) ? word_ue : word_ce;
+  wire [  N-1:0] first = first_pick & ~(first_pick -{{(N - 1) {1'b0}}, 1'b1});
+  wire [  N-1:0] rest = failing & ~first;
+  wire [  N-1:0] second = rest & ~(rest -{{(N - 1) {1'b0}}, 1'b1});
+  wire [  N-1:0] fix = (first | second) & word_ce;
 
   genvar w;
   generate
@@ -81,32 +99,41 @@ module ldsp_ctrl_regs #(
       assign next_data[w*K+:K]  = cr_we[w] ? cr_wdata[w*K+:K] : cr_rdata[w*K+:K];
       assign next_check[w*R+:R] = cr_we[w] ? write_check : corrected_check;
 
+      // An injection flips the word after any write of the same cycle.
+      localparam [15:0] Index = w;
+      wire inject = ij_ctrl_fire && (ij_index == Index);
+      wire [CodeW-1:0] flip = inject ? ij_mask : {CodeW{1'b0}};
+      wire [CodeW-1:0] kept = (cr_we[w] || fix[w]) ?
+          {next_check[w*R+:R], next_data[w*K+:K]} : cm_creg_mem_q[w];
+
       // An uncorrectable word is left as found so its syndrome stays readable.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           cm_creg_mem_q[w] <= {CodeW{1'b0}};
-        end else if (cr_we[w] || word_ce[w]) begin
-          cm_creg_mem_q[w] <= {next_check[w*R+:R], next_data[w*K+:K]};
+        end else if (cr_we[w] || fix[w] || inject) begin
+          cm_creg_mem_q[w] <= kept ^ flip;
         end
       end
     end
   endgenerate
 
-  // FIRST FAILING WORD
-  // The syndrome of the lowest failing word is reported, an uncorrectable one
-  // first. The lowest set bit is isolated in parallel to keep the mux shallow.
-  wire [N-1:0] failing = (|word_ue) ? word_ue : word_ce;
-  wire [N-1:0] first = failing & ~(failing -{{(N - 1) {1'b0}}, 1'b1});
+  // SLOT SYNDROMES
+  // The slot words are one-hot, so an OR tree selects them.
+  wire [Slots*N-1:0] slot_word = {second, first};
+  integer slot;
   integer i;
 
   always @(*) begin
-    cr_err_syn = {R{1'b0}};
-    for (i = 0; i < N; i = i + 1) begin
-      cr_err_syn = cr_err_syn | ({R{first[i]}} & word_syn[i*R+:R]);
+    cr_err_syn = {Slots * R{1'b0}};
+    for (slot = 0; slot < Slots; slot = slot + 1) begin
+      for (i = 0; i < N; i = i + 1) begin
+        cr_err_syn[slot*R+:R] = cr_err_syn[slot*R+:R] | ({R{slot_word[slot*N+i]}} & word_syn[i*R+:R]);
+      end
     end
   end
 
-  assign cr_ce = |word_ce;
   assign cr_ue = |word_ue;
+  assign cr_err_valid = {|second, |first};
+  assign cr_err_ue = {|(second & word_ue), |(first & word_ue)};
 
 endmodule

@@ -14,11 +14,14 @@ module ldsp_errctl (
     input wire [14:0] cm_ev_pc,
     input wire        cm_ev_trap,
 
-    // CONTROL STATE UPSET AND FATAL HALT
-    input wire       cm_rev_valid,
-    input wire       cm_rev_ue,
-    input wire [7:0] cm_rev_syn,
-    input wire       cm_fatal_ev,
+    // CONTROL STATE UPSETS, TWO SLOTS, AND FATAL HALT
+    input wire [ 1:0] cm_rev_valid,
+    input wire [ 1:0] cm_rev_ue,
+    input wire [15:0] cm_rev_syn,
+    input wire        cm_fatal_ev,
+
+    // REPLAY
+    input wire cm_replay,
 
     // DMA
     input wire        axi_err_valid,
@@ -27,10 +30,10 @@ module ldsp_errctl (
     input wire [31:0] axi_err_addr,
     input wire [ 7:0] axi_err_syn,
 
-    // DRAIN AND DMA READ-MODIFY-WRITE POISON
-    input wire        dt_poison_ev,
-    input wire [15:0] dt_poison_addr,
-    input wire [ 6:0] dt_poison_syn,
+    // DRAIN AND DMA READ-MODIFY-WRITE POISON, TWO DATA TCM SLOTS
+    input wire [ 1:0] dt_poison_ev,
+    input wire [31:0] dt_poison_addr,
+    input wire [13:0] dt_poison_syn,
     input wire        pt_poison_ev,
     input wire [14:0] pt_poison_addr,
     input wire [ 7:0] pt_poison_syn,
@@ -41,6 +44,12 @@ module ldsp_errctl (
     input wire [6:0] ls_sb_err_syn,
     input wire [2:0] ls_sb_err_idx,
 
+    // SCRUBBER FINDINGS, SLOT 0 DATA TCM, SLOT 1 PROGRAM TCM
+    input wire [ 1:0] scr_ev_valid,
+    input wire [ 1:0] scr_ev_ue,
+    input wire [31:0] scr_ev_addr,
+    input wire [15:0] scr_ev_syn,
+
     // ACTIVITY
     input wire cm_halted,
     input wire cm_commit_c,
@@ -50,7 +59,7 @@ module ldsp_errctl (
 
     // CLEARS FROM APB
     input wire [ 2:0] apb_elog_clr,
-    // Bit 14 clears REPLAYS, which stays zero, and bit 15 is spare.
+    // Bit 15 is spare.
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [15:0] apb_cnt_clr,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -92,8 +101,9 @@ module ldsp_errctl (
   localparam integer RecTrap = RecUe + 1;
   localparam integer RecW = RecTrap + 1;
 
-  localparam integer NSources = 7;
+  localparam integer NSources = 11;
   localparam integer SrcCommit = 0;  // the only source of precise traps
+  localparam integer CountW = 4;
 
   // CLEAR BITS
   localparam integer ClrElog = 0;
@@ -103,11 +113,19 @@ module ldsp_errctl (
   localparam integer CntBundles = 11;
   localparam integer CntMacbusy = 12;
   localparam integer CntStalls = 13;
+  localparam integer CntReplays = 14;
 
   // EVENT SOURCES, in log priority order for equal rank
   // Events without a bundle log slot 0, address 0 for CTRL and NONE, and PC 0.
   wire [NSources-1:0] event_valid = {
-    cm_fatal_ev, ls_sb_err_ev, pt_poison_ev, dt_poison_ev, axi_err_valid, cm_rev_valid, cm_ev_valid
+    cm_fatal_ev,
+    scr_ev_valid,
+    ls_sb_err_ev,
+    pt_poison_ev,
+    dt_poison_ev,
+    axi_err_valid,
+    cm_rev_valid,
+    cm_ev_valid
   };
 
   wire [PcW-1:0] no_pc = {PcW{1'b0}};
@@ -115,6 +133,28 @@ module ldsp_errctl (
 
   wire [NSources*RecW-1:0] event_record = {
     {1'b0, 1'b1, LDSP_ARR_NONE, LDSP_SRC_CHECK, LDSP_SLOT_SB, no_addr, 8'd0, no_pc},
+    {
+      1'b0,
+      scr_ev_ue[1],
+      LDSP_ARR_PTCM,
+      LDSP_SRC_SCRUB,
+      LDSP_SLOT_SB,
+      16'd0,
+      scr_ev_addr[31:16],
+      scr_ev_syn[15:8],
+      no_pc
+    },
+    {
+      1'b0,
+      scr_ev_ue[0],
+      LDSP_ARR_DTCM,
+      LDSP_SRC_SCRUB,
+      LDSP_SLOT_SB,
+      16'd0,
+      scr_ev_addr[15:0],
+      scr_ev_syn[7:0],
+      no_pc
+    },
     {
       1'b0,
       ls_sb_err_ue,
@@ -145,13 +185,44 @@ module ldsp_errctl (
       LDSP_SRC_DRAIN,
       LDSP_SLOT_SB,
       16'd0,
-      dt_poison_addr,
+      dt_poison_addr[31:16],
       1'b0,
-      dt_poison_syn,
+      dt_poison_syn[13:7],
+      no_pc
+    },
+    {
+      1'b0,
+      1'b1,
+      LDSP_ARR_DTCM,
+      LDSP_SRC_DRAIN,
+      LDSP_SLOT_SB,
+      16'd0,
+      dt_poison_addr[15:0],
+      1'b0,
+      dt_poison_syn[6:0],
       no_pc
     },
     {1'b0, axi_err_ue, axi_err_array, LDSP_SRC_DMA, LDSP_SLOT_SB, axi_err_addr, axi_err_syn, no_pc},
-    {1'b0, cm_rev_ue, LDSP_ARR_CTRL, LDSP_SRC_CHECK, LDSP_SLOT_SB, no_addr, cm_rev_syn, no_pc},
+    {
+      1'b0,
+      cm_rev_ue[1],
+      LDSP_ARR_CTRL,
+      LDSP_SRC_CHECK,
+      LDSP_SLOT_SB,
+      no_addr,
+      cm_rev_syn[15:8],
+      no_pc
+    },
+    {
+      1'b0,
+      cm_rev_ue[0],
+      LDSP_ARR_CTRL,
+      LDSP_SRC_CHECK,
+      LDSP_SLOT_SB,
+      no_addr,
+      cm_rev_syn[7:0],
+      no_pc
+    },
     {cm_ev_trap, cm_ev_ue, cm_ev_array, cm_ev_source, cm_ev_slot, cm_ev_addr, cm_ev_syn, cm_ev_pc}
   };
 
@@ -159,16 +230,16 @@ module ldsp_errctl (
   // Rank is trap, then uncorrectable, and the lowest source wins a tie.
   reg [RecW-1:0] chosen;
   reg [1:0] chosen_rank;
-  reg [2:0] event_count;
+  reg [CountW-1:0] event_count;
   integer source;
 
   always @(*) begin
     chosen = {RecW{1'b0}};
     chosen_rank = 2'd0;
-    event_count = 3'd0;
+    event_count = {CountW{1'b0}};
     for (source = NSources - 1; source >= 0; source = source - 1) begin
       if (event_valid[source]) begin
-        event_count = event_count + 3'd1;
+        event_count = event_count + {{(CountW - 1) {1'b0}}, 1'b1};
         if ({event_record[source*RecW+RecTrap], event_record[source*RecW+RecUe]} >= chosen_rank) begin
           chosen = event_record[source*RecW+:RecW];
           chosen_rank = {chosen[RecTrap], chosen[RecUe]};
@@ -191,8 +262,8 @@ module ldsp_errctl (
   wire trap_event = cm_ev_valid && cm_ev_trap;
   wire elog_live = elog_valid_q && !apb_elog_clr[ClrElog];
   wire trec_live = trec_valid_q && !apb_elog_clr[ClrTrec];
-  wire errirq_set = cm_fatal_ev || (axi_err_valid && axi_err_ue) || dt_poison_ev || pt_poison_ev ||
-      (ls_sb_err_ev && ls_sb_err_ue);
+  wire errirq_set = cm_fatal_ev || (axi_err_valid && axi_err_ue) || (|dt_poison_ev) ||
+      pt_poison_ev || (ls_sb_err_ev && ls_sb_err_ue) || (|(scr_ev_valid & scr_ev_ue));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -206,7 +277,7 @@ module ldsp_errctl (
     end else begin
       if (any_event) begin
         elog_valid_q <= 1'b1;
-        elog_overflow_q <= elog_live || (event_count > 3'd1);
+        elog_overflow_q <= elog_live || (event_count > {{(CountW - 1) {1'b0}}, 1'b1});
         elog_q <= chosen;
       end else if (apb_elog_clr[ClrElog]) begin
         elog_valid_q    <= 1'b0;
@@ -259,22 +330,22 @@ module ldsp_errctl (
   genvar array;
   generate
     for (array = 0; array < NArrays; array = array + 1) begin : g_errcnt
-      reg     [XLen-1:0] count_q;
-      reg     [     2:0] step;
-      integer            index;
+      reg     [  XLen-1:0] count_q;
+      reg     [CountW-1:0] step;
+      integer              index;
 
       always @(*) begin
-        step = 3'd0;
+        step = {CountW{1'b0}};
         for (index = 0; index < NSources; index = index + 1) begin
           if (event_valid[index] && (event_record[index*RecW+RecArrayLo+:4] == array)) begin
-            step = step + 3'd1;
+            step = step + {{(CountW - 1) {1'b0}}, 1'b1};
           end
         end
       end
 
       // A clear from APB applies before an event of the same cycle.
       wire [XLen-1:0] base = apb_cnt_clr[array] ? {XLen{1'b0}} : count_q;
-      wire [  XLen:0] sum = {1'b0, base} + {{(XLen - 2) {1'b0}}, step};
+      wire [  XLen:0] sum = {1'b0, base} + {{(XLen + 1 - CountW) {1'b0}}, step};
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -325,8 +396,12 @@ module ldsp_errctl (
       .count_o(ec_stalls)
   );
 
-  // There is no replay path yet, so REPLAYS reads zero and its clear has
-  // nothing to act on.
-  assign ec_replays = {XLen{1'b0}};
+  ldsp_errctl_count u_replays (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear_i(apb_cnt_clr[CntReplays]),
+      .step_i (cm_replay),
+      .count_o(ec_replays)
+  );
 
 endmodule

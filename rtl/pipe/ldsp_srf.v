@@ -13,7 +13,16 @@ module ldsp_srf (
     // WRITE PORTS
     input [  3:0] srf_we,
     input [ 19:0] srf_waddr,
-    input [127:0] srf_wdata
+    input [127:0] srf_wdata,
+
+    // REPAIR
+    input       rp_srf_req,
+    input [4:0] rp_srf_idx,
+
+    // INJECTION
+    input        ij_fire,
+    input [15:0] ij_index,
+    input [38:0] ij_mask
 );
 
   `include "ldsp_params.vh"
@@ -23,6 +32,17 @@ module ldsp_srf (
   localparam integer CODE_W = LDSP_XLEN + LDSP_CHK32_W;
 
   reg [CODE_W-1:0] srf_mem_q[0:LDSP_NSREG-1];
+
+  // REPAIR PORT
+  // The repair borrows read port 0 in the cycle after a replay, when R is
+  // empty. Its select comes from a flop, so the read path gains one mux level.
+  wire [4:0] port0_addr = rp_srf_req ? rp_srf_idx : srf_raddr[4:0];
+  // Only port 0 writes its corrected check bits back, for the repair.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [LDSP_CHK32_W*NREAD-1:0] read_check;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire repair_we = rp_srf_req && srf_rce[0] && !srf_rue[0];
+  wire [CODE_W-1:0] repair_code = {read_check[LDSP_CHK32_W-1:0], srf_rdata[LDSP_XLEN-1:0]};
 
   // WRITE ENCODE
   wire [LDSP_CHK32_W*NWRITE-1:0] write_check;
@@ -41,7 +61,8 @@ module ldsp_srf (
   endgenerate
 
   // Commit never writes one register from two ports, so the port order
-  // below only settles what an illegal bundle would do.
+  // below only settles what an illegal bundle would do. A commit write wins
+  // over a repair, and an injection flips whatever is written.
   reg [CODE_W-1:0] next_mem[0:LDSP_NSREG-1];
   integer r;
   integer w;
@@ -50,6 +71,7 @@ module ldsp_srf (
   always @* begin
     for (r = 0; r < LDSP_NSREG; r = r + 1) begin
       next_mem[r] = srf_mem_q[r];
+      if (repair_we && (rp_srf_idx == r[4:0])) next_mem[r] = repair_code;
       for (w = 0; w < NWRITE; w = w + 1) begin
         if (srf_we[w] && (srf_waddr[5*w+:5] == r[4:0])) begin
           next_mem[r] = {
@@ -57,6 +79,7 @@ module ldsp_srf (
           };
         end
       end
+      if (ij_fire && (ij_index == r[15:0])) next_mem[r] = next_mem[r] ^ ij_mask;
     end
   end
 
@@ -71,11 +94,8 @@ module ldsp_srf (
   // READ DECODE
   generate
     for (p = 0; p < NREAD; p = p + 1) begin : g_read
-      wire [CODE_W-1:0] word = srf_mem_q[srf_raddr[5*p+:5]];
-      // Reads never write back, so the corrected check bits are dropped.
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [LDSP_CHK32_W-1:0] corrected_check;
-      /* verilator lint_on UNUSEDSIGNAL */
+      wire [4:0] addr = (p == 0) ? port0_addr : srf_raddr[5*p+:5];
+      wire [CODE_W-1:0] word = srf_mem_q[addr];
 
       ldsp_secded_dec #(
           .K(LDSP_XLEN)
@@ -86,7 +106,7 @@ module ldsp_srf (
           .ce_o   (srf_rce[p]),
           .ue_o   (srf_rue[p]),
           .data_o (srf_rdata[LDSP_XLEN*p+:LDSP_XLEN]),
-          .check_o(corrected_check)
+          .check_o(read_check[LDSP_CHK32_W*p+:LDSP_CHK32_W])
       );
     end
   endgenerate

@@ -291,9 +291,9 @@ module ldsp_core #(
   wire          ls_sb_err_ue;
   wire [   6:0] ls_sb_err_syn;
   wire [   2:0] ls_sb_err_idx;
-  wire          dt_poison_ev;
-  wire [  15:0] dt_poison_addr;
-  wire [   6:0] dt_poison_syn;
+  wire [   1:0] dt_poison_ev;
+  wire [  31:0] dt_poison_addr;
+  wire [  13:0] dt_poison_syn;
 
   // DMA
   wire          axi_pt_req;
@@ -350,10 +350,57 @@ module ldsp_core #(
   wire [   7:0] cm_ev_syn;
   wire [  14:0] cm_ev_pc;
   wire          cm_ev_trap;
-  wire          cm_rev_valid;
-  wire          cm_rev_ue;
-  wire [   7:0] cm_rev_syn;
+  wire [   1:0] cm_rev_valid;
+  wire [   1:0] cm_rev_ue;
+  wire [  15:0] cm_rev_syn;
   wire          cm_fatal_ev;
+  wire          cm_replay;
+  wire [   3:0] cm_rep_array;
+  // The locations in use fit the low half.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [  31:0] cm_rep_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Fetch and the scrubber use the hold. Neither is built to take it yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire          cm_replay_hold;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // REPAIR
+  wire          rp_srf_req;
+  wire [   4:0] rp_srf_idx;
+  wire          rp_vrf_req;
+  wire [   6:0] rp_vrf_idx;
+  wire          rp_acc_req;
+  wire [   5:0] rp_acc_idx;
+  // The TCM banks do not serve the re-reading repair yet, so its requests go
+  // nowhere and are never granted.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire          rp_dt_req;
+  wire [   3:0] rp_dt_bank;
+  wire [   9:0] rp_dt_row;
+  wire          rp_pt_req;
+  wire [  11:0] rp_pt_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire          dt_rp_gnt;
+  wire          pt_rp_gnt;
+
+  // INJECTION
+  wire          ij_srf_fire;
+  wire          ij_vrf_fire;
+  wire          ij_acc_fire;
+  wire          ij_ctrl_fire;
+  wire [  15:0] ij_index;
+  // Only the flop-array code widths are used until the TCM and buffer
+  // targets are built.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [  71:0] ij_mask;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // SCRUBBER FINDINGS
+  wire [   1:0] scr_ev_valid;
+  wire [   1:0] scr_ev_ue;
+  wire [  31:0] scr_ev_addr;
+  wire [  15:0] scr_ev_syn;
 
   // ERROR CONTROL AND APB
   wire          axi_err_valid;
@@ -388,6 +435,7 @@ module ldsp_core #(
   wire          cm_trc_trap;
   wire          cm_trc_irq;
   wire          cm_trc_refetch;
+  wire          cm_trc_replay;
   wire [  31:0] cm_trc_cause;
   wire [  14:0] cm_trc_pc;
   wire [  14:0] cm_trc_next_pc;
@@ -699,43 +747,58 @@ module ldsp_core #(
   assign vrf_wdata[511:256] = load_on_port1 ? ls_vld_data_c : vm_vrd_data_c;
 
   ldsp_srf u_srf (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .srf_raddr(srf_raddr),
-      .srf_rdata(srf_rdata),
-      .srf_rce  (srf_rce),
-      .srf_rue  (srf_rue),
-      .srf_rsyn (srf_rsyn),
-      .srf_we   (srf_we),
-      .srf_waddr(srf_waddr),
-      .srf_wdata(srf_wdata)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .srf_raddr (srf_raddr),
+      .srf_rdata (srf_rdata),
+      .srf_rce   (srf_rce),
+      .srf_rue   (srf_rue),
+      .srf_rsyn  (srf_rsyn),
+      .srf_we    (srf_we),
+      .srf_waddr (srf_waddr),
+      .srf_wdata (srf_wdata),
+      .rp_srf_req(rp_srf_req),
+      .rp_srf_idx(rp_srf_idx),
+      .ij_fire   (ij_srf_fire),
+      .ij_index  (ij_index),
+      .ij_mask   (ij_mask[38:0])
   );
 
   ldsp_vrf u_vrf (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .vrf_raddr(vrf_raddr),
-      .vrf_rdata(vrf_rdata),
-      .vrf_rce  (vrf_rce),
-      .vrf_rue  (vrf_rue),
-      .vrf_rsyn (vrf_rsyn),
-      .vrf_we   (vrf_we),
-      .vrf_waddr(vrf_waddr),
-      .vrf_wdata(vrf_wdata)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .vrf_raddr (vrf_raddr),
+      .vrf_rdata (vrf_rdata),
+      .vrf_rce   (vrf_rce),
+      .vrf_rue   (vrf_rue),
+      .vrf_rsyn  (vrf_rsyn),
+      .vrf_we    (vrf_we),
+      .vrf_waddr (vrf_waddr),
+      .vrf_wdata (vrf_wdata),
+      .rp_vrf_req(rp_vrf_req),
+      .rp_vrf_idx(rp_vrf_idx),
+      .ij_fire   (ij_vrf_fire),
+      .ij_index  (ij_index),
+      .ij_mask   (ij_mask[38:0])
   );
 
   // The MAC qualifies its accumulator write with the commit itself.
   ldsp_acc u_acc (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .acc_raddr(vm_acc_raddr_e2),
-      .acc_rdata(acc_rdata),
-      .acc_rce  (acc_rce),
-      .acc_rue  (acc_rue),
-      .acc_rsyn (acc_rsyn),
-      .acc_we   (vm_acc_we_c),
-      .acc_waddr(vm_acc_idx_c),
-      .acc_wdata(vm_acc_data_c)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .acc_raddr (vm_acc_raddr_e2),
+      .acc_rdata (acc_rdata),
+      .acc_rce   (acc_rce),
+      .acc_rue   (acc_rue),
+      .acc_rsyn  (acc_rsyn),
+      .acc_we    (vm_acc_we_c),
+      .acc_waddr (vm_acc_idx_c),
+      .acc_wdata (vm_acc_data_c),
+      .rp_acc_req(rp_acc_req),
+      .rp_acc_idx(rp_acc_idx),
+      .ij_fire   (ij_acc_fire),
+      .ij_index  (ij_index),
+      .ij_mask   (ij_mask[46:0])
   );
 
   // EXECUTION UNITS
@@ -928,9 +991,9 @@ module ldsp_core #(
       .ls_drn_part    (ls_drn_part),
       .ls_drn_bmask   (ls_drn_bmask),
       .dt_drn_gnt     (dt_drn_gnt),
-      .dt_poison_ev   (dt_poison_ev),
-      .dt_poison_addr (dt_poison_addr),
-      .dt_poison_syn  (dt_poison_syn),
+      .dt_poison_ev   (dt_poison_ev[0]),
+      .dt_poison_addr (dt_poison_addr[15:0]),
+      .dt_poison_syn  (dt_poison_syn[6:0]),
       .axi_dt_req     (axi_dt_req),
       .axi_dt_we      (axi_dt_we),
       .axi_dt_addr    (axi_dt_addr),
@@ -952,6 +1015,51 @@ module ldsp_core #(
       .scr_row        (10'd0),
       .dt_scr_gnt     (dt_scr_gnt)
   );
+
+  // The bank reports one poison event per cycle so far.
+  assign dt_poison_ev[1] = 1'b0;
+  assign dt_poison_addr[31:16] = 16'd0;
+  assign dt_poison_syn[13:7] = 7'd0;
+
+  // REPAIR SEQUENCER
+  // The bank repair ports write a code word supplied with the request, which
+  // is not the re-reading repair, so no TCM repair is granted yet.
+  assign dt_rp_gnt = 1'b0;
+  assign pt_rp_gnt = 1'b0;
+
+  ldsp_repair u_repair (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cm_replay   (cm_replay),
+      .cm_rep_array(cm_rep_array),
+      .cm_rep_addr (cm_rep_addr[15:0]),
+      .rp_srf_req  (rp_srf_req),
+      .rp_srf_idx  (rp_srf_idx),
+      .rp_vrf_req  (rp_vrf_req),
+      .rp_vrf_idx  (rp_vrf_idx),
+      .rp_acc_req  (rp_acc_req),
+      .rp_acc_idx  (rp_acc_idx),
+      .rp_dt_req   (rp_dt_req),
+      .rp_dt_bank  (rp_dt_bank),
+      .rp_dt_row   (rp_dt_row),
+      .dt_rp_gnt   (dt_rp_gnt),
+      .rp_pt_req   (rp_pt_req),
+      .rp_pt_addr  (rp_pt_addr),
+      .pt_rp_gnt   (pt_rp_gnt)
+  );
+
+  // INJECTION AND SCRUBBER
+  // Neither is built yet, so no flip fires and no finding is reported.
+  assign ij_srf_fire  = 1'b0;
+  assign ij_vrf_fire  = 1'b0;
+  assign ij_acc_fire  = 1'b0;
+  assign ij_ctrl_fire = 1'b0;
+  assign ij_index     = 16'd0;
+  assign ij_mask      = 72'd0;
+  assign scr_ev_valid = 2'b00;
+  assign scr_ev_ue    = 2'b00;
+  assign scr_ev_addr  = 32'd0;
+  assign scr_ev_syn   = 16'd0;
 
   // COMMIT
   ldsp_commit u_commit (
@@ -1047,6 +1155,9 @@ module ldsp_core #(
       .ec_trec_addr   (ec_trec_addr),
       .ec_trec_pc     (ec_trec_pc),
       .ec_cycles      (ec_cycles),
+      .ij_ctrl_fire   (ij_ctrl_fire),
+      .ij_index       (ij_index),
+      .ij_mask        (ij_mask[38:0]),
       .cm_commit_c    (cm_commit_c),
       .cm_squash      (cm_squash),
       .cm_restart_pc  (cm_restart_pc),
@@ -1081,11 +1192,16 @@ module ldsp_core #(
       .cm_rev_ue      (cm_rev_ue),
       .cm_rev_syn     (cm_rev_syn),
       .cm_fatal_ev    (cm_fatal_ev),
+      .cm_replay      (cm_replay),
+      .cm_rep_array   (cm_rep_array),
+      .cm_rep_addr    (cm_rep_addr),
+      .cm_replay_hold (cm_replay_hold),
       .cm_trc_v       (cm_trc_v),
       .cm_trc_commit  (cm_trc_commit),
       .cm_trc_trap    (cm_trc_trap),
       .cm_trc_irq     (cm_trc_irq),
       .cm_trc_refetch (cm_trc_refetch),
+      .cm_trc_replay  (cm_trc_replay),
       .cm_trc_cause   (cm_trc_cause),
       .cm_trc_pc      (cm_trc_pc),
       .cm_trc_next_pc (cm_trc_next_pc),
@@ -1123,6 +1239,7 @@ module ldsp_core #(
       .cm_rev_ue     (cm_rev_ue),
       .cm_rev_syn    (cm_rev_syn),
       .cm_fatal_ev   (cm_fatal_ev),
+      .cm_replay     (cm_replay),
       .axi_err_valid (axi_err_valid),
       .axi_err_ue    (axi_err_ue),
       .axi_err_array (axi_err_array),
@@ -1138,6 +1255,10 @@ module ldsp_core #(
       .ls_sb_err_ue  (ls_sb_err_ue),
       .ls_sb_err_syn (ls_sb_err_syn),
       .ls_sb_err_idx (ls_sb_err_idx),
+      .scr_ev_valid  (scr_ev_valid),
+      .scr_ev_ue     (scr_ev_ue),
+      .scr_ev_addr   (scr_ev_addr),
+      .scr_ev_syn    (scr_ev_syn),
       .cm_halted     (cm_halted),
       .cm_commit_c   (cm_commit_c),
       .vm_busy_e1    (vm_busy_e1),

@@ -13,7 +13,16 @@ module ldsp_vrf (
     // WRITE PORTS
     input wire [      1:0] vrf_we,
     input wire [  2*4-1:0] vrf_waddr,
-    input wire [2*256-1:0] vrf_wdata
+    input wire [2*256-1:0] vrf_wdata,
+
+    // REPAIR, index*8+granule
+    input wire       rp_vrf_req,
+    input wire [6:0] rp_vrf_idx,
+
+    // INJECTION
+    input wire        ij_fire,
+    input wire [15:0] ij_index,
+    input wire [38:0] ij_mask
 );
 
   `include "ldsp_params.vh"
@@ -25,27 +34,55 @@ module ldsp_vrf (
 
   // CODE WORDS
   // Entry reg*8+granule holds {check, data}, so the index matches the error log.
-  reg  [                                CODE_W-1:0] vrf_mem_q   [0:WORDS-1];
+  reg [CODE_W-1:0] vrf_mem_q[0:WORDS-1];
 
   wire [WRITE_PORTS*LDSP_GRANULES*LDSP_CHK32_W-1:0] write_check;
 
+  // REPAIR PORT
+  // The repair borrows read port 0 in the cycle after a replay, when R is
+  // empty, and picks its granule from the port's eight decoders.
+  wire [LDSP_VREG_IDX_W-1:0] port0_addr = rp_vrf_req ? rp_vrf_idx[6:3] :
+      vrf_raddr[LDSP_VREG_IDX_W-1:0];
+  // Only port 0 writes its corrected check bits back, for the repair.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [READ_PORTS*LDSP_GRANULES*LDSP_CHK32_W-1:0] read_check;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [2:0] repair_gran = rp_vrf_idx[2:0];
+  wire [LDSP_GRANULES-1:0] port0_ce = vrf_rce[LDSP_GRANULES-1:0];
+  wire [LDSP_GRANULES-1:0] port0_ue = vrf_rue[LDSP_GRANULES-1:0];
+  wire repair_we = rp_vrf_req && port0_ce[repair_gran] && !port0_ue[repair_gran];
+  wire [CODE_W-1:0] repair_code = {
+    read_check[repair_gran*LDSP_CHK32_W+:LDSP_CHK32_W],
+    vrf_rdata[repair_gran*LDSP_DWORD_W+:LDSP_DWORD_W]
+  };
+
   // WRITE SELECT
-  // Port 1 takes precedence if both ports name one register.
-  wire [                                 WORDS-1:0] word_we;
-  wire [                          WORDS*CODE_W-1:0] word_code;
+  // Port 1 takes precedence if both ports name one register, a commit write
+  // over a repair, and an injection flips whatever is written.
+  wire [WORDS-1:0] word_we;
+  wire [WORDS*CODE_W-1:0] word_code;
 
   genvar gw;
   generate
     for (gw = 0; gw < WORDS; gw = gw + 1) begin : g_word
       localparam integer REG = gw / LDSP_GRANULES;
       localparam integer GRAN = gw % LDSP_GRANULES;
+      localparam [15:0] INDEX = gw;
       wire hit0;
       wire hit1;
+      wire repair;
+      wire inject;
+      wire [CODE_W-1:0] commit_code;
+      wire [CODE_W-1:0] written;
 
       assign hit0 = vrf_we[0] && (vrf_waddr[0+:LDSP_VREG_IDX_W] == REG[LDSP_VREG_IDX_W-1:0]);
       assign hit1 = vrf_we[1] && (vrf_waddr[LDSP_VREG_IDX_W+:LDSP_VREG_IDX_W] == REG[LDSP_VREG_IDX_W-1:0]);
-      assign word_we[gw] = hit0 || hit1;
-      assign word_code[gw*CODE_W+:CODE_W] = hit1 ? {
+      assign repair = repair_we && (rp_vrf_idx == INDEX[6:0]);
+      assign inject = ij_fire && (ij_index == INDEX);
+      assign word_we[gw] = hit0 || hit1 || repair || inject;
+      assign word_code[gw*CODE_W+:CODE_W] = written ^ (inject ? ij_mask : {CODE_W{1'b0}});
+      assign written = (hit0 || hit1) ? commit_code : repair ? repair_code : vrf_mem_q[gw];
+      assign commit_code = hit1 ? {
         write_check[(LDSP_GRANULES+GRAN)*LDSP_CHK32_W+:LDSP_CHK32_W],
         vrf_wdata[LDSP_VLEN+GRAN*LDSP_DWORD_W+:LDSP_DWORD_W]
       } : {
@@ -91,12 +128,12 @@ module ldsp_vrf (
     for (gp = 0; gp < READ_PORTS; gp = gp + 1) begin : g_rport
       for (gg = 0; gg < LDSP_GRANULES; gg = gg + 1) begin : g_gran
         wire [CODE_W-1:0] read_word;
-        // The corrected check bits are not written back, because no read repairs the file.
-        /* verilator lint_off UNUSEDSIGNAL */
-        wire [LDSP_CHK32_W-1:0] corrected_check;
-        /* verilator lint_on UNUSEDSIGNAL */
 
-        assign read_word = vrf_mem_q[{vrf_raddr[gp*LDSP_VREG_IDX_W+:LDSP_VREG_IDX_W], gg[2:0]}];
+        if (gp == 0) begin : g_shared
+          assign read_word = vrf_mem_q[{port0_addr, gg[2:0]}];
+        end else begin : g_own
+          assign read_word = vrf_mem_q[{vrf_raddr[gp*LDSP_VREG_IDX_W+:LDSP_VREG_IDX_W], gg[2:0]}];
+        end
 
         ldsp_secded_dec #(
             .K(LDSP_DWORD_W)
@@ -107,7 +144,7 @@ module ldsp_vrf (
             .ce_o   (vrf_rce[gp*LDSP_GRANULES+gg]),
             .ue_o   (vrf_rue[gp*LDSP_GRANULES+gg]),
             .data_o (vrf_rdata[gp*LDSP_VLEN+gg*LDSP_DWORD_W+:LDSP_DWORD_W]),
-            .check_o(corrected_check)
+            .check_o(read_check[(gp*LDSP_GRANULES+gg)*LDSP_CHK32_W+:LDSP_CHK32_W])
         );
       end
     end
