@@ -20,5 +20,6 @@ dv/bind/ldsp_lsu_sva.sv
 dv/bind/ldsp_ptcm_sva.sv
 dv/bind/ldsp_vmac_sva.sv
 dv/bind/ldsp_valu_sva.sv
+dv/bind/ldsp_repair_sva.sv
 dv/bind/ldsp_commit_chk.sv
 dv/tb/ldsp_tb.sv
