@@ -149,7 +149,8 @@ endtask
 
 // DATA ECC
 // Uncorrectable and correctable words under loads, a sub-word store and a full-word store;
-// the full-word store replaces the word, so the load behind it reads clean data.
+// the full-word store replaces the word, so the load behind it reads clean data. The
+// uncorrectable reads trap and the two correctable ones replay.
 task automatic test_mem_ecc();
   asm_prologue();
   asm_li(1, 'h5000);
@@ -177,7 +178,8 @@ task automatic test_mem_ecc();
   wait_until_halted(2000);
   settle();
   compare_state();
-  check(iss_traps == 5, $sformatf("%0d traps, expected 5", iss_traps));
+  check(iss_traps == 3, $sformatf("%0d traps, expected 3", iss_traps));
+  u_apb.expect_read(LDSP_APB_REPLAYS, 2);
   expect_error_records();
 endtask
 

@@ -745,7 +745,8 @@ task automatic test_scalar_ecc_srf();
   wait_until_halted(2000);
   settle();
   compare_state();
-  check(iss_traps == 2, $sformatf("%0d traps, expected 2", iss_traps));
+  check(iss_traps == 1, $sformatf("%0d traps, expected 1", iss_traps));
+  u_apb.expect_read(LDSP_APB_REPLAYS, 1);
   expect_error_records();
 endtask
 
@@ -774,7 +775,8 @@ task automatic test_scalar_ecc_fetch();
   wait_until_halted(2000);
   settle();
   compare_state();
-  check(iss_traps == 3, $sformatf("%0d traps, expected 3", iss_traps));
+  check(iss_traps == 2, $sformatf("%0d traps, expected 2", iss_traps));
+  u_apb.expect_read(LDSP_APB_REPLAYS, 1);
   expect_error_records();
 endtask
 
