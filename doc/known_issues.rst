@@ -9,10 +9,11 @@ The tests named here stay in the suite.
 Features not built
 ------------------
 
-- Replay and repair of correctable errors. A correctable error in a fetched
-  word, a register file, an accumulator or a data read takes the precise trap
-  path (cause ECC) and is logged as correctable. The rules for replay are in
-  the specification but no RTL implements them.
+- The bank side of the repair on both TCMs, and the corrected-word
+  substitution of the replay fetch. The repair sequencer queues data and
+  program TCM repairs, but their grants are tied to 0, so a correctable word
+  in either TCM is never rewritten. A load or fetch that finds one replays
+  twice and then traps with cause ECC and UE clear.
 - The background scrubber for both TCMs. Its APB registers (0x0a0 and 0x0a4)
   answer PSLVERR and the bank arbiters have its request port tied off.
 - The error-injection registers (0x0c0 to 0x0d0, PSLVERR) and the parity
@@ -28,8 +29,9 @@ Features not built
 Targets not met or not measured
 -------------------------------
 
-- The cost of a single correctable error (12 cycles at most) is not measured,
-  because replay is not built.
+- The cost of a single correctable error (12 cycles at most) is measured
+  only for a scalar register read (8 cycles, ``ctrl_replay_srf``). The TCM
+  cases need the bank side of the repair.
 - The upset campaign (10,000 single-bit upsets, 99.5 % corrected and logged,
   every other one trapped) has not been run. Directed upset tests exist for
   the scalar file, fetched words, control registers, loop counts, parity
@@ -45,8 +47,15 @@ Targets not met or not measured
 Failing tests
 -------------
 
-No test of ``dv/tests/ldsp_tests.list`` or ``dv/unit`` failed in the last
-``make ci`` run of this revision, so ``dv/tests/known_fail.list`` is empty.
+These top-level tests fail and are listed in ``dv/tests/known_fail.list``:
+
+- ``scalar_ecc_srf``, ``vec_ecc``, ``review_addr_reg_ce``,
+  ``ctrl_replay_srf`` and ``ctrl_replay_hold``. The reference model still
+  traps on a correctable error, so the commit checker reports the replay as
+  a missing trap.
+- ``scalar_ecc_fetch``, ``mem_ecc`` and ``review_stop_bit_ce``, for the same
+  reason, and because the program and data TCM repairs are not granted, so
+  the correctable word stays and its bundle traps after two replays.
 
 Weaknesses found
 ----------------
@@ -57,8 +66,14 @@ Weaknesses found
 - If two store-buffer drains in a row each find two poisoned words, one
   poison event can be lost from the log (the words are still written with the
   poison code). Found by reading the drain path.
-- A correctable upset in two control words in the same cycle is corrected in
-  both but logged once.
+- Of the committed control words, two failing words are reported and
+  corrected per cycle. A third waits a cycle, and if a commit overwrites it
+  in that cycle its upset is never counted. Found by reading the design.
+- The commit checker fails a bundle that commits while an enabled interrupt
+  has been pending for more than six cycles. A replay holds interrupts for up
+  to eight cycles, so an interrupt raised at the start of a replay would be
+  reported. ``ctrl_replay_hold`` raises its interrupt three cycles after the
+  replay for this reason.
 - Yosys flattens the ``ldsp_tmr_reg`` wrapper, so the three copies of each
   store-buffer flag survive synthesis only through the ``keep`` attributes on
   the registers and their processes. ``dv/unit/tmr`` checks this on the

@@ -256,7 +256,7 @@ repairing the word and fetching the bundle again.
 * Cycle t + 1: the replay's redirect fetch reads the bundle's line and the
   next one at the second rank of the program TCM arbiter.
 * Register files (t + 1): the pipeline is empty, so the sequencer re-reads
-  the word through the file's own repair port, and the file writes the
+  the word through a read port of the file, and the file writes the
   corrected code word at the end of that cycle if the re-read is still
   correctable. The replayed bundle reads the file in R at t + 4.
 * Data TCM (from t + 1): the sequencer requests a repair at the second rank
@@ -277,15 +277,89 @@ repairing the word and fetching the bundle again.
   upset), the replayed read is uncorrectable too, the bundle traps, and the
   hold ends as well.
 
-C counts replays of the bundle at its head. A bundle that finds a correctable
-error a third time before it commits or traps takes a precise ECC trap
-instead, so a bundle makes progress even when a repair cannot clear its
-error. The count clears when a bundle commits or traps.
+C counts replays of the bundle at its head in a two-bit count. A bundle that
+finds a correctable error a third time before it commits or traps takes a
+precise ECC trap instead, logged with UE clear and written to TREC, so a
+bundle makes progress even when a repair cannot clear its error. The count
+survives a refetch of the replayed bundle and clears when a bundle commits,
+traps or the core enters the fatal halt. ``cm_replay_hold`` is ``cm_replay``
+or a nonzero count. Halt requests and interrupts are gated by the count
+itself, so in the cycle in which the replayed bundle commits they still wait,
+and they act before the next bundle. A CTRL.HALT written during a replay
+stays pending until then.
 
-The sequencer handles one repair at a time. The data TCM has three repair
-clients, served in this order: the replay, the rewrite of a correctable word
-found by a DMA read, and the scrubber's fix. A repair never carries data from
+The replay changes no architectural state. Its event goes to error control
+like a trap's, with ``cm_ev_trap`` low, so it writes ELOG and ERRCNT but not
+TREC, and ``cm_replay`` steps REPLAYS. The commit trace marks it with
+``cm_trc_replay``, and it shows no commit, trap or refetch.
+
+The sequencer takes the array and location of the logged word with
+``cm_replay`` and drives the ports below. Flop-file repairs need no grant and
+take exactly cycle t + 1. TCM repairs wait for their bank.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 64
+
+   * - Signal
+     - Width
+     - Timing
+   * - ``rp_srf_req``, ``rp_srf_idx``
+     - 1, 5
+     - high in t + 1 only, register index
+   * - ``rp_vrf_req``, ``rp_vrf_idx``
+     - 1, 7
+     - high in t + 1 only, index * 8 + granule
+   * - ``rp_acc_req``, ``rp_acc_idx``
+     - 1, 6
+     - high in t + 1 only, index * 16 + lane
+   * - ``rp_dt_req``, ``rp_dt_bank``, ``rp_dt_row``, ``dt_rp_gnt``
+     - 1, 4, 10, 1
+     - from t + 1, held with its bank and row until the grant cycle
+   * - ``rp_pt_req``, ``rp_pt_addr``, ``pt_rp_gnt``
+     - 1, 12, 1
+     - from t + 1, 64-bit word index, held until the grant cycle
+
+A flop file reads the repair word through a port it already has: port 0 of
+the scalar and vector files and the single port of the accumulators. R and
+E2 are empty in t + 1, so nothing else uses the port then. The address mux
+selects on the sequencer's request flop, so the R-stage and E2 read paths
+gain one 2:1 mux level and no new decoder. The vector file picks the granule
+and the accumulator file the lane among the port's decoders. The file writes
+the decoder's corrected data and check bits only when the read was
+correctable. A commit write to the same word would win, but C is empty in
+t + 1, and an injection in the same cycle flips the word after the repair.
+
+TCM repairs wait in a two-entry queue in replay order, and only the head
+requests its bank, so one TCM repair is in flight at a time. A replay of a
+word that is already queued adds no entry, because the queued repair re-reads
+the word after that replay's read. Replays come at least eight cycles apart,
+since a replayed bundle needs eight cycles to reach C again, while the bank
+word model bounds the wait of a repair for its bank to two cycles. The head
+has therefore been granted before the next replay, and the second entry is
+margin. ``dv/bind/ldsp_repair_sva.sv`` asserts that the queue never
+overflows. A replay that found it full would lose its repair, and its bundle
+would then replay again and trap on the third error.
+
+The data TCM has three repair clients, served in this order: the replay, the
+rewrite of a correctable word found by a DMA read, and the scrubber's fix.
+The last two are kept inside the data TCM. A repair never carries data from
 the original read, so a write that reached the word in between is kept.
+
+Replay progress is bounded. Without new upsets the replayed bundle commits
+at t + 8 + H, where H counts the cycles its memory access holds in E1
+(``ctrl_replay_srf`` measures 8 for a scalar register in ``make
+test-top``). If the repair cannot clear the error, the bundle replays once
+more and traps on the third error, so the hold ends at most 16 + H1 + H2
+cycles after the first detection. With the longest E1 wait of the bank word
+model (9 cycles) that is 34 cycles. A refetch for a parity or PC error in
+between adds eight cycles, and it needs a new upset.
+
+The committed control words report up to two failing words per cycle to error
+control, the lowest uncorrectable one first and then the lowest remaining
+one, and only those two are corrected in place. A third failing word waits a
+cycle and is still read corrected, so every upset counts once in ERRCNT
+unless a commit overwrites the waiting word first.
 
 Injection uses the same bank paths. A TCM injection is a read-modify-write
 that writes the raw word with the masked bits flipped, at the rank below the
