@@ -1,4 +1,4 @@
-// Bound checks for the data TCM arbiter and its read-modify-write holds.
+// Bound checks for the data TCM arbiter, its read-modify-write holds and the repair slots.
 module ldsp_dtcm_sva (
     input logic        clk,
     input logic        rst_n,
@@ -12,13 +12,23 @@ module ldsp_dtcm_sva (
     input logic        axi_dt_we,
     input logic [ 7:0] axi_dt_wstrb,
     input logic [15:0] dma_mask,
+    input logic        dma_read_blocked,
     input logic        dt_dma_gnt,
     input logic        dt_dma_rsp,
     input logic        dma_lost_q,
-    input logic        dt_rep_gnt,
-    input logic [15:0] rep_mask,
+    input logic [15:0] rep_here,
+    input logic [15:0] dfix_win,
+    input logic [15:0] sfix_win,
+    input logic        dt_ij_gnt,
+    input logic [15:0] ij_mask,
     input logic        dt_scr_gnt,
     input logic [15:0] scr_mask,
+    input logic        dt_scr_rsp,
+    input logic [15:0] dfix_v,
+    input logic [15:0] dfix_set,
+    input logic [15:0] dfix_same_row,
+    input logic [15:0] sfix_v,
+    input logic [15:0] sfix_set,
     input logic [15:0] rmw_hold,
     input logic [15:0] rmw_write,
     input logic [15:0] bank_en
@@ -27,54 +37,106 @@ module ldsp_dtcm_sva (
   wire [15:0] core_owned = dt_core_gnt_e1 ? ls_core_bank_e1 : 16'd0;
   wire [15:0] drn_owned = dt_drn_gnt ? ls_drn_bank : 16'd0;
   wire [15:0] dma_owned = dt_dma_gnt ? dma_mask : 16'd0;
-  wire [15:0] rep_owned = dt_rep_gnt ? rep_mask : 16'd0;
+  wire [15:0] ij_owned = dt_ij_gnt ? ij_mask : 16'd0;
   wire [15:0] scr_owned = dt_scr_gnt ? scr_mask : 16'd0;
+  wire [15:0] fix_owned = rep_here | dfix_win | sfix_win;
+  wire [15:0] any_owned = core_owned | drn_owned | dma_owned | ij_owned | scr_owned | fix_owned;
 
   // A DMA write word with no strobes leaves its bank idle.
   wire [15:0] dma_strobe_banks = {8{|axi_dt_wstrb[7:4], |axi_dt_wstrb[3:0]}};
   wire [15:0] dma_active = dma_owned & (axi_dt_we ? dma_strobe_banks : 16'hffff);
 
+  function automatic bit one_owner(input logic [15:0] owners[8]);
+    for (int b = 0; b < 16; b++) begin
+      int count = 0;
+      for (int k = 0; k < 8; k++) count += owners[k][b];
+      if (count > 1) return 0;
+    end
+    return 1;
+  endfunction
+
+  logic [15:0] owners[8];
+  assign owners[0] = core_owned;
+  assign owners[1] = drn_owned;
+  assign owners[2] = dma_owned;
+  assign owners[3] = ij_owned;
+  assign owners[4] = scr_owned;
+  assign owners[5] = rep_here;
+  assign owners[6] = dfix_win;
+  assign owners[7] = sfix_win;
+
   // ONE OWNER PER BANK
   a_one_grant_per_bank :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ((core_owned & drn_owned) | (core_owned & dma_owned) | (drn_owned & dma_owned) |
-     ((core_owned | drn_owned | dma_owned) & (rep_owned | scr_owned)) |
-     (rep_owned & scr_owned)) == 16'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) one_owner(owners));
 
   a_hold_keeps_bank :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (rmw_hold & (core_owned | drn_owned | dma_owned | rep_owned | scr_owned)) == 16'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) (rmw_hold & any_owned) == 16'd0);
 
   a_hold_writes_last :
   assert property (@(posedge clk) disable iff (!rst_n) (rmw_write & ~rmw_hold) == 16'd0);
 
   // WHOLE OR NOTHING
-  // Every bank works for exactly the granted requesters and the RMW writes.
+  // Every bank works for exactly the granted requesters and the held writes.
   a_banks_match_grants :
   assert property (@(posedge clk) disable iff (!rst_n)
-    bank_en == (core_owned | drn_owned | dma_active | rep_owned | scr_owned | rmw_write));
+    bank_en == (core_owned | drn_owned | dma_active | ij_owned | scr_owned | fix_owned | rmw_write));
+
+  a_core_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dt_core_gnt_e1 |-> (ls_core_bank_e1 & (bank_en & ~core_owned)) == 16'd0);
+
+  a_drain_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dt_drn_gnt |-> (ls_drn_bank & (bank_en & ~drn_owned)) == 16'd0);
 
   a_core_denial_justified :
   assert property (@(posedge clk) disable iff (!rst_n)
     ls_core_req_e1 && !dt_core_gnt_e1 |->
-      (ls_core_bank_e1 & (rmw_hold | rep_owned | drn_owned | (dma_lost_q ? dma_mask : 16'd0)))
-      != 16'd0);
+      (ls_core_bank_e1 & (rmw_hold | fix_owned | ij_owned | drn_owned |
+                          (dma_lost_q ? dma_mask : 16'd0))) != 16'd0);
 
   a_drain_denial_justified :
   assert property (@(posedge clk) disable iff (!rst_n)
     ls_drn_req && !dt_drn_gnt |->
-      (ls_drn_bank & (rmw_hold | rep_owned | core_owned | dma_owned |
+      (ls_drn_bank & (rmw_hold | fix_owned | ij_owned | core_owned | dma_owned |
                       (dma_lost_q && axi_dt_req ? dma_mask : 16'd0))) != 16'd0);
+
+  // REPAIR SLOTS
+  // A finding never lands on a slot that holds another word.
+  a_dma_slot_not_overwritten :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (dfix_set & dfix_v & ~dfix_win & ~dfix_same_row) == 16'd0);
+
+  a_scrub_slot_not_overwritten :
+  assert property (@(posedge clk) disable iff (!rst_n) (sfix_set & sfix_v) == 16'd0);
+
+  a_scrub_response_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) dt_scr_gnt |-> ##2 dt_scr_rsp);
+
+  a_scrub_response_only_after_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) dt_scr_rsp |-> $past(dt_scr_gnt, 2));
 
   // DMA WAIT BOUND
   a_dma_retry_wins :
   assert property (@(posedge clk) disable iff (!rst_n)
-    axi_dt_req && dma_lost_q && (dma_mask & (rmw_hold | rep_owned)) == 16'd0 |-> dt_dma_gnt);
+    axi_dt_req && dma_lost_q && !dma_read_blocked &&
+      (dma_mask & (rmw_hold | fix_owned | ij_owned)) == 16'd0 |-> dt_dma_gnt);
 
   // A waiting retry keeps its banks, so no lower requester can start an RMW there.
   a_dma_retry_reserves :
   assert property (@(posedge clk) disable iff (!rst_n)
     axi_dt_req && dma_lost_q |-> ((core_owned | drn_owned | scr_owned) & dma_mask) == 16'd0);
+
+  int dma_wait;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) dma_wait <= 0;
+    else if (!axi_dt_req || dt_dma_gnt) dma_wait <= 0;
+    else dma_wait <= dma_wait + 1;
+  end
+
+  a_dma_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_dt_req && dma_wait >= 16 |-> dt_dma_gnt);
 
   a_dma_response_latency :
   assert property (@(posedge clk) disable iff (!rst_n) dt_dma_gnt |-> ##2 dt_dma_rsp);
@@ -83,6 +145,59 @@ module ldsp_dtcm_sva (
   assert property (@(posedge clk) disable iff (!rst_n) dt_dma_rsp |-> $past(dt_dma_gnt, 2));
 
 endmodule
+
+// Bound checks for one bank's held operations.
+module ldsp_dbank_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        op_repair_i,
+    input logic        op_inject_i,
+    input logic        op_rmw_i,
+    input logic        hold_o,
+    input logic        captured_v,
+    input logic        captured_repair,
+    input logic        captured_inject,
+    input logic        old_ce,
+    input logic        sram_we,
+    input logic [38:0] sram_wdata,
+    input logic [38:0] captured_raw,
+    input logic [38:0] captured_code
+);
+
+  a_held_two_cycles :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    op_repair_i || op_inject_i || op_rmw_i |=> hold_o ##1 hold_o);
+
+  a_repair_writes_only_correctable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    captured_v && captured_repair |-> sram_we == old_ce);
+
+  a_repair_write_after_its_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    captured_v && captured_repair && sram_we |-> $past(op_repair_i, 2));
+
+  a_inject_writes_flipped_raw :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    captured_v && captured_inject |-> sram_we && sram_wdata == (captured_raw ^ captured_code));
+
+endmodule
+
+bind ldsp_dbank ldsp_dbank_sva u_dbank_sva (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .op_repair_i    (op_repair_i),
+    .op_inject_i    (op_inject_i),
+    .op_rmw_i       (op_rmw_i),
+    .hold_o         (hold_o),
+    .captured_v     (captured_v),
+    .captured_repair(captured_repair),
+    .captured_inject(captured_inject),
+    .old_ce         (old_ce),
+    .sram_we        (sram_we),
+    .sram_wdata     (sram_wdata),
+    .captured_raw   (captured_raw),
+    .captured_code  (captured_code)
+);
 
 bind ldsp_dtcm ldsp_dtcm_sva u_dtcm_sva (
     .clk(clk),
@@ -97,13 +212,23 @@ bind ldsp_dtcm ldsp_dtcm_sva u_dtcm_sva (
     .axi_dt_we(axi_dt_we),
     .axi_dt_wstrb(axi_dt_wstrb),
     .dma_mask(dma_mask),
+    .dma_read_blocked(dma_read_blocked),
     .dt_dma_gnt(dt_dma_gnt),
     .dt_dma_rsp(dt_dma_rsp),
     .dma_lost_q(dma_lost_q),
-    .dt_rep_gnt(dt_rep_gnt),
-    .rep_mask(rep_mask),
+    .rep_here(rep_here),
+    .dfix_win(dfix_win),
+    .sfix_win(sfix_win),
+    .dt_ij_gnt(dt_ij_gnt),
+    .ij_mask(ij_mask),
     .dt_scr_gnt(dt_scr_gnt),
     .scr_mask(scr_mask),
+    .dt_scr_rsp(dt_scr_rsp),
+    .dfix_v(dfix_v),
+    .dfix_set(dfix_set),
+    .dfix_same_row(dfix_covered),
+    .sfix_v(sfix_v),
+    .sfix_set(sfix_set),
     .rmw_hold(rmw_hold),
     .rmw_write({
       g_bank[15].u_bank.rmw_write,

@@ -20,10 +20,10 @@ module ldsp_dtcm (
     input  [ 63:0] ls_drn_bmask,
     output         dt_drn_gnt,
 
-    // DRAIN POISON EVENT
-    output        dt_poison_ev,
-    output [15:0] dt_poison_addr,
-    output [ 6:0] dt_poison_syn,
+    // DRAIN POISON EVENTS, TWO SLOTS
+    output [ 1:0] dt_poison_ev,
+    output [31:0] dt_poison_addr,
+    output [13:0] dt_poison_syn,
 
     // DMA
     input         axi_dt_req,
@@ -38,18 +38,28 @@ module ldsp_dtcm (
     output        dt_dma_ue,
     output [13:0] dt_dma_syn,
 
-    // REPAIR WRITE
-    input         rep_req,
-    input  [ 3:0] rep_bank,
-    input  [ 9:0] rep_row,
-    input  [38:0] rep_code,
-    output        dt_rep_gnt,
+    // REPAIR
+    input        rp_dt_req,
+    input  [3:0] rp_dt_bank,
+    input  [9:0] rp_dt_row,
+    output       dt_rp_gnt,
+
+    // INJECTION
+    input         ij_dt_req,
+    input  [ 3:0] ij_dt_bank,
+    input  [ 9:0] ij_dt_row,
+    input  [38:0] ij_dt_mask,
+    output        dt_ij_gnt,
 
     // SCRUB READ
-    input        scr_req,
-    input  [3:0] scr_bank,
-    input  [9:0] scr_row,
-    output       dt_scr_gnt
+    input        scr_dt_req,
+    input  [3:0] scr_dt_bank,
+    input  [9:0] scr_dt_row,
+    output       dt_scr_gnt,
+    output       dt_scr_rsp,
+    output       dt_scr_ce,
+    output       dt_scr_ue,
+    output [6:0] dt_scr_syn
 );
 
   `include "ldsp_params.vh"
@@ -61,50 +71,100 @@ module ldsp_dtcm (
   localparam integer CHK_W = LDSP_CHK32_W;
   localparam integer CODE_W = LDSP_DCODE_W;
   localparam integer PAIR_W = BANK_W - 1;
+  localparam integer ADDR_W = LDSP_DADDR_W;
 
   integer i;
+  integer bank;
   genvar g;
 
   // BANK STATUS
   wire [BANKS-1:0] rmw_hold;
   wire [BANKS-1:0] done_v;
-  wire [BANKS-1:0] done_rmw;
   wire [BANKS-1:0] done_dma;
   wire [BANKS-1:0] done_ce;
   wire [BANKS-1:0] done_ue;
+  wire [BANKS-1:0] done_poison_ev;
   wire [BANKS*ROW_W-1:0] done_row;
   wire [BANKS*WORD_W-1:0] done_data;
   wire [BANKS*CHK_W-1:0] done_syn;
+
+  // REPAIR SLOTS
+  // One slot per bank for the rewrite of a word that a DMA read found
+  // correctable, and one per bank for the scrubber's fix.
+  reg [BANKS-1:0] dfix_v;
+  reg [ROW_W-1:0] dfix_row[0:BANKS-1];
+  reg [BANKS-1:0] sfix_v;
+  reg [ROW_W-1:0] sfix_row[0:BANKS-1];
+
+  // REQUESTS IN FLIGHT
+  reg dma_sent_v;
+  reg dma_due_v;
+  reg dma_sent_read;
+  reg dma_due_read;
+  reg [PAIR_W-1:0] dma_sent_pair;
+  reg [PAIR_W-1:0] dma_due_pair;
+  reg [ROW_W-1:0] dma_sent_row;
+  reg [ROW_W-1:0] dma_due_row;
+  reg scr_sent_v;
+  reg scr_due_v;
+  reg [BANK_W-1:0] scr_sent_bank;
+  reg [BANK_W-1:0] scr_due_bank;
 
   // REQUEST MASKS
   wire [PAIR_W-1:0] dma_pair = axi_dt_addr[PAIR_W-1:0];
   wire [ROW_W-1:0] dma_row = axi_dt_addr[PAIR_W+:ROW_W];
   wire [BANKS-1:0] dma_mask = {{(BANKS - 2) {1'b0}}, 2'b11} << {dma_pair, 1'b0};
-  wire [BANKS-1:0] rep_mask = {{(BANKS - 1) {1'b0}}, 1'b1} << rep_bank;
-  wire [BANKS-1:0] scr_mask = {{(BANKS - 1) {1'b0}}, 1'b1} << scr_bank;
+  wire [BANKS-1:0] rep_mask = {{(BANKS - 1) {1'b0}}, 1'b1} << rp_dt_bank;
+  wire [BANKS-1:0] ij_mask = {{(BANKS - 1) {1'b0}}, 1'b1} << ij_dt_bank;
+  wire [BANKS-1:0] scr_mask = {{(BANKS - 1) {1'b0}}, 1'b1} << scr_dt_bank;
   reg dma_lost_q;
+
+  // SLOT CONFLICTS
+  // A DMA read waits while one of its banks has a rewrite pending, or a read
+  // in flight, for another row, so a slot never has to hold two words. The
+  // scrubber waits likewise for its own slot.
+  wire [BANKS-1:0] dfix_other_row;
+
+  generate
+    for (g = 0; g < BANKS; g = g + 1) begin : g_conflict
+      assign dfix_other_row[g] = dfix_v[g] && dfix_row[g] != dma_row;
+    end
+  endgenerate
+
+  wire sent_other = dma_sent_v && dma_sent_read && dma_sent_pair == dma_pair &&
+                    dma_sent_row != dma_row;
+  wire due_other = dma_due_v && dma_due_read && dma_due_pair == dma_pair && dma_due_row != dma_row;
+  wire dma_read_blocked = !axi_dt_we && (|(dfix_other_row & dma_mask) || sent_other || due_other);
+  wire scr_blocked = sfix_v[scr_dt_bank] || (scr_sent_v && scr_sent_bank == scr_dt_bank) ||
+                     (scr_due_v && scr_due_bank == scr_dt_bank);
 
   // ARBITRATION
   // Requesters are served in priority order, each granted whole when none of
   // its banks is taken by a higher one. A DMA beat that lost keeps its banks
   // reserved even when it cannot be granted yet, to bound its wait.
   wire [BANKS-1:0] taken_hold = rmw_hold;
-  wire rep_win = rep_req && !(|(rep_mask & taken_hold));
-  wire [BANKS-1:0] taken_rep = taken_hold | (rep_win ? rep_mask : {BANKS{1'b0}});
+  wire rep_win = rp_dt_req && !(|(rep_mask & taken_hold));
+  wire [BANKS-1:0] rep_here = rep_win ? rep_mask : {BANKS{1'b0}};
+  wire [BANKS-1:0] dfix_win = dfix_v & ~taken_hold & ~rep_here;
+  wire [BANKS-1:0] sfix_win = sfix_v & ~taken_hold & ~rep_here & ~dfix_win;
+  wire [BANKS-1:0] taken_rep = taken_hold | rep_here | dfix_win | sfix_win;
+  wire ij_win = ij_dt_req && !(|(ij_mask & taken_rep));
+  wire [BANKS-1:0] taken_ij = taken_rep | (ij_win ? ij_mask : {BANKS{1'b0}});
   wire dma_retry = axi_dt_req && dma_lost_q;
-  wire dma_retry_win = dma_retry && !(|(dma_mask & taken_rep));
-  wire [BANKS-1:0] taken_retry = taken_rep | (dma_retry ? dma_mask : {BANKS{1'b0}});
+  wire dma_retry_win = dma_retry && !dma_read_blocked && !(|(dma_mask & taken_ij));
+  wire [BANKS-1:0] taken_retry = taken_ij | (dma_retry ? dma_mask : {BANKS{1'b0}});
   wire drn_urgent_win = ls_drn_req && ls_drn_urgent && !(|(ls_drn_bank & taken_retry));
   wire [BANKS-1:0] taken_urgent = taken_retry | (drn_urgent_win ? ls_drn_bank : {BANKS{1'b0}});
   wire core_win = ls_core_req_e1 && !(|(ls_core_bank_e1 & taken_urgent));
   wire [BANKS-1:0] taken_core = taken_urgent | (core_win ? ls_core_bank_e1 : {BANKS{1'b0}});
-  wire dma_win = axi_dt_req && !dma_lost_q && !(|(dma_mask & taken_core));
+  wire dma_win = axi_dt_req && !dma_lost_q && !dma_read_blocked && !(|(dma_mask & taken_core));
   wire [BANKS-1:0] taken_dma = taken_core | (dma_win ? dma_mask : {BANKS{1'b0}});
   wire drn_win = ls_drn_req && !ls_drn_urgent && !(|(ls_drn_bank & taken_dma));
   wire [BANKS-1:0] taken_drn = taken_dma | (drn_win ? ls_drn_bank : {BANKS{1'b0}});
-  wire scr_win = scr_req && !(|(scr_mask & taken_drn));
+  wire scr_win = scr_dt_req && !scr_blocked && !(|(scr_mask & taken_drn));
 
-  assign dt_rep_gnt = rep_win;
+  assign dt_rp_gnt = rep_win;
+  assign dt_ij_gnt = ij_win;
   assign dt_dma_gnt = dma_retry_win || dma_win;
   assign dt_drn_gnt = drn_urgent_win || drn_win;
   assign dt_core_gnt_e1 = core_win;
@@ -133,11 +193,12 @@ module ldsp_dtcm (
   // BANKS
   generate
     for (g = 0; g < BANKS; g = g + 1) begin : g_bank
-      wire rep_here = rep_win && rep_bank == g[BANK_W-1:0];
+      wire fix_here = rep_here[g] || dfix_win[g] || sfix_win[g];
+      wire ij_here = ij_win && ij_mask[g];
       wire dma_here = dt_dma_gnt && dma_mask[g];
       wire drn_here = dt_drn_gnt && ls_drn_bank[g];
       wire core_here = core_win && ls_core_bank_e1[g];
-      wire scr_here = scr_win && scr_bank == g[BANK_W-1:0];
+      wire scr_here = scr_win && scr_mask[g];
       wire [3:0] strobe = axi_dt_wstrb[(g%2)*4+:4];
       wire [CODE_W-1:0] dma_code = {
         dma_check[(g%2)*CHK_W+:CHK_W], axi_dt_wdata[(g%2)*WORD_W+:WORD_W]
@@ -149,59 +210,74 @@ module ldsp_dtcm (
       reg [ROW_W-1:0] row;
 
       always @* begin
-        if (rep_here) row = rep_row;
+        if (rep_here[g]) row = rp_dt_row;
+        else if (dfix_win[g]) row = dfix_row[g];
+        else if (sfix_win[g]) row = sfix_row[g];
+        else if (ij_here) row = ij_dt_row;
         else if (dma_here) row = dma_row;
         else if (drn_here) row = ls_drn_row[g*ROW_W+:ROW_W];
         else if (core_here) row = ls_core_row_e1[g*ROW_W+:ROW_W];
-        else row = scr_row;
+        else row = scr_dt_row;
       end
 
       ldsp_dbank u_bank (
           .clk        (clk),
           .rst_n      (rst_n),
           .op_read_i  (core_here || scr_here || dma_read),
-          .op_keep_i  (dma_read),
-          .op_write_i (rep_here || dma_full || (drn_here && !drn_part)),
+          .op_keep_i  (dma_read || scr_here),
+          .op_write_i (dma_full || (drn_here && !drn_part)),
           .op_rmw_i   (dma_part || drn_part),
+          .op_repair_i(fix_here),
+          .op_inject_i(ij_here),
           .op_dma_i   (dma_here),
           .op_row_i   (row),
-          .op_code_i  (rep_here ? rep_code : dma_here ? dma_code : ls_drn_code[g*CODE_W+:CODE_W]),
+          .op_code_i  (ij_here ? ij_dt_mask : dma_here ? dma_code : ls_drn_code[g*CODE_W+:CODE_W]),
           .op_bmask_i (dma_here ? strobe : ls_drn_bmask[g*4+:4]),
           .rdata_o    (dt_rdata_e2[g*CODE_W+:CODE_W]),
           .hold_o     (rmw_hold[g]),
           .done_v_o   (done_v[g]),
-          .done_rmw_o (done_rmw[g]),
           .done_dma_o (done_dma[g]),
           .done_row_o (done_row[g*ROW_W+:ROW_W]),
           .done_data_o(done_data[g*WORD_W+:WORD_W]),
           .done_ce_o  (done_ce[g]),
           .done_ue_o  (done_ue[g]),
+          .done_log_o (done_poison_ev[g]),
           .done_syn_o (done_syn[g*CHK_W+:CHK_W])
       );
     end
   endgenerate
 
-  // DMA RESPONSE
-  reg dma_sent_v;
-  reg dma_due_v;
-  reg [PAIR_W-1:0] dma_sent_pair;
-  reg [PAIR_W-1:0] dma_due_pair;
-
+  // DMA AND SCRUB RESPONSE PIPELINE
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dma_sent_v <= 1'b0;
       dma_due_v  <= 1'b0;
+      scr_sent_v <= 1'b0;
+      scr_due_v  <= 1'b0;
     end else begin
       dma_sent_v <= dt_dma_gnt;
       dma_due_v  <= dma_sent_v;
+      scr_sent_v <= scr_win;
+      scr_due_v  <= scr_sent_v;
     end
   end
 
   always @(posedge clk) begin
-    if (dt_dma_gnt) dma_sent_pair <= dma_pair;
-    if (dma_sent_v) dma_due_pair <= dma_sent_pair;
+    if (dt_dma_gnt) begin
+      dma_sent_pair <= dma_pair;
+      dma_sent_row  <= dma_row;
+      dma_sent_read <= !axi_dt_we;
+    end
+    if (dma_sent_v) begin
+      dma_due_pair <= dma_sent_pair;
+      dma_due_row  <= dma_sent_row;
+      dma_due_read <= dma_sent_read;
+    end
+    if (scr_win) scr_sent_bank <= scr_dt_bank;
+    if (scr_sent_v) scr_due_bank <= scr_sent_bank;
   end
 
+  // DMA RESPONSE
   // Only words read or merged for this beat report errors.
   wire [BANKS-1:0] dma_done = done_v & done_dma;
   wire [1:0] pair_done = dma_done[{dma_due_pair, 1'b0}+:2];
@@ -218,11 +294,48 @@ module ldsp_dtcm (
     pair_done[0] ? pair_syn[0+:CHK_W] : {CHK_W{1'b0}}
   };
 
+  // SCRUB RESPONSE
+  assign dt_scr_rsp = scr_due_v;
+  assign dt_scr_ce = scr_due_v && done_ce[scr_due_bank];
+  assign dt_scr_ue = scr_due_v && done_ue[scr_due_bank];
+  assign dt_scr_syn = done_syn[scr_due_bank*CHK_W+:CHK_W];
+
+  // REPAIR SLOT UPDATE
+  // A slot granted in the same cycle as a new finding on its own row needs no
+  // second repair, because the granted one reads the word afresh.
+  wire [BANKS-1:0] dfix_set = dma_due_v && dma_due_read ?
+      {{(BANKS - 2) {1'b0}}, pair_ce} << {dma_due_pair, 1'b0} : {BANKS{1'b0}};
+  wire [BANKS-1:0] sfix_set = dt_scr_ce ? {{(BANKS - 1) {1'b0}}, 1'b1} << scr_due_bank :
+                                          {BANKS{1'b0}};
+  wire [BANKS-1:0] dfix_covered;
+
+  generate
+    for (g = 0; g < BANKS; g = g + 1) begin : g_covered
+      assign dfix_covered[g] = dfix_win[g] && dfix_row[g] == done_row[g*ROW_W+:ROW_W];
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dfix_v <= {BANKS{1'b0}};
+      sfix_v <= {BANKS{1'b0}};
+    end else begin
+      dfix_v <= (dfix_v & ~dfix_win) | (dfix_set & ~dfix_covered);
+      sfix_v <= (sfix_v & ~sfix_win) | sfix_set;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      if (dfix_set[bank]) dfix_row[bank] <= done_row[bank*ROW_W+:ROW_W];
+      if (sfix_set[bank]) sfix_row[bank] <= done_row[bank*ROW_W+:ROW_W];
+    end
+  end
+
   // DRAIN POISON
-  // Both partial words of one drain can be poisoned in the same cycle. The
-  // higher bank waits one cycle in a pending slot, and an event is lost only
-  // when two such drains follow back to back.
-  wire [ BANKS-1:0] drain_poison = done_v & done_rmw & ~done_dma & done_ue;
+  // A drain has at most two partial words, the first and the last, so the
+  // lowest and the highest poisoned bank fill the two event slots.
+  wire [ BANKS-1:0] drain_poison = done_v & done_poison_ev & ~done_dma;
   reg  [BANK_W-1:0] low_bank;
   reg  [BANK_W-1:0] high_bank;
 
@@ -239,31 +352,11 @@ module ldsp_dtcm (
 
   wire any_poison = |drain_poison;
   wire two_poison = any_poison && high_bank != low_bank;
-  wire [LDSP_DADDR_W-1:0] low_addr = {done_row[low_bank*ROW_W+:ROW_W], low_bank, 2'b00};
-  wire [LDSP_DADDR_W-1:0] high_addr = {done_row[high_bank*ROW_W+:ROW_W], high_bank, 2'b00};
-  wire [CHK_W-1:0] low_syn = done_syn[low_bank*CHK_W+:CHK_W];
-  wire [CHK_W-1:0] high_syn = done_syn[high_bank*CHK_W+:CHK_W];
-  reg pending_v;
-  reg [LDSP_DADDR_W-1:0] pending_addr;
-  reg [CHK_W-1:0] pending_syn;
+  wire [ADDR_W-1:0] low_addr = {done_row[low_bank*ROW_W+:ROW_W], low_bank, 2'b00};
+  wire [ADDR_W-1:0] high_addr = {done_row[high_bank*ROW_W+:ROW_W], high_bank, 2'b00};
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) pending_v <= 1'b0;
-    else pending_v <= pending_v ? any_poison : two_poison;
-  end
-
-  always @(posedge clk) begin
-    if (pending_v) begin
-      pending_addr <= low_addr;
-      pending_syn  <= low_syn;
-    end else begin
-      pending_addr <= high_addr;
-      pending_syn  <= high_syn;
-    end
-  end
-
-  assign dt_poison_ev   = pending_v || any_poison;
-  assign dt_poison_addr = pending_v ? pending_addr : low_addr;
-  assign dt_poison_syn  = pending_v ? pending_syn : low_syn;
+  assign dt_poison_ev   = {two_poison, any_poison};
+  assign dt_poison_addr = {high_addr, low_addr};
+  assign dt_poison_syn  = {done_syn[high_bank*CHK_W+:CHK_W], done_syn[low_bank*CHK_W+:CHK_W]};
 
 endmodule

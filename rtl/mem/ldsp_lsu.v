@@ -76,7 +76,12 @@ module ldsp_lsu (
     output [ 63:0] ls_drn_bmask,
     input          dt_drn_gnt,
 
-    // STORE BUFFER ADDRESS ERROR
+    // STORE BUFFER INJECTION
+    input        ij_sb_fire,
+    input [15:0] ij_index,
+    input [38:0] ij_mask,
+
+    // STORE BUFFER ENTRY ERROR
     output       ls_sb_err_ev,
     output       ls_sb_err_ue,
     output [6:0] ls_sb_err_syn,
@@ -333,6 +338,9 @@ module ldsp_lsu (
       .ls_drn_part  (ls_drn_part),
       .ls_drn_bmask (ls_drn_bmask),
       .dt_drn_gnt   (dt_drn_gnt),
+      .ij_fire_i    (ij_sb_fire),
+      .ij_index_i   (ij_index),
+      .ij_mask_i    (ij_mask),
       .err_ev_o     (ls_sb_err_ev),
       .err_ue_o     (ls_sb_err_ue),
       .err_syn_o    (ls_sb_err_syn),

@@ -31,7 +31,12 @@ module ldsp_stbuf (
     output [ 63:0] ls_drn_bmask,
     input          dt_drn_gnt,
 
-    // ENTRY ADDRESS ERROR
+    // INJECTION
+    input        ij_fire_i,
+    input [15:0] ij_index_i,
+    input [38:0] ij_mask_i,
+
+    // ENTRY ERROR AT DRAIN
     output       err_ev_o,
     output       err_ue_o,
     output [6:0] err_syn_o,
@@ -56,9 +61,13 @@ module ldsp_stbuf (
   localparam integer META_FIRST_LO = META_COUNT_LO + 4;
   localparam integer META_LAST_LO = META_FIRST_LO + 4;
   localparam integer META_USED = META_LAST_LO + 4;
+  localparam [3:0] META_FIELD = 4'd9;  // injection field of the meta word
 
   integer i;
+  integer entry;
+  integer word;
   genvar g;
+  genvar f;
 
   // CONTROL STATE, TRIPLICATED
   wire [  PTR_W-1:0] tail_ptr;
@@ -122,10 +131,36 @@ module ldsp_stbuf (
       .check_o (alloc_check)
   );
 
+  // An injection flips stored bits after the allocation of the same cycle.
+  wire [ENTRIES-1:0] entry_touch;
+  wire [ENTRIES-1:0] entry_written;
+  wire [ENTRIES*META_CODE_W-1:0] meta_flip;
+  wire [ENTRIES*SLOTS*CODE_W-1:0] code_flip;
+
+  generate
+    for (g = 0; g < ENTRIES; g = g + 1) begin : g_inject
+      wire inject = ij_fire_i && ij_index_i[15:4] == g;
+
+      for (f = 0; f < SLOTS; f = f + 1) begin : g_field
+        assign code_flip[(g*SLOTS+f)*CODE_W+:CODE_W] = inject && ij_index_i[3:0] == f ?
+            ij_mask_i : {CODE_W{1'b0}};
+      end
+
+      assign meta_flip[g*META_CODE_W+:META_CODE_W] = inject && ij_index_i[3:0] == META_FIELD ?
+          ij_mask_i : {META_CODE_W{1'b0}};
+      assign entry_written[g] = alloc && tail_index == g;
+      assign entry_touch[g] = entry_written[g] || inject;
+    end
+  endgenerate
+
   always @(posedge clk) begin
-    if (alloc) begin
-      meta_q[tail_index] <= {alloc_check, alloc_meta};
-      code_q[tail_index] <= alloc_code_i;
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      if (entry_touch[entry]) begin
+        meta_q[entry] <= (entry_written[entry] ? {alloc_check, alloc_meta} : meta_q[entry]) ^
+            meta_flip[entry*META_CODE_W+:META_CODE_W];
+        code_q[entry] <= (entry_written[entry] ? alloc_code_i : code_q[entry]) ^
+            code_flip[entry*SLOTS*CODE_W+:SLOTS*CODE_W];
+      end
     end
   end
 
@@ -190,14 +225,76 @@ module ldsp_stbuf (
   wire [LDSP_DROW_W-1:0] head_next_row = head_row + 1'b1;
   wire head_ready = valid[head_index] && committed[head_index];
 
+  // HEAD DATA CORRECTION
+  // Each data word goes to the bank corrected. An uncorrectable one gets the
+  // poison check bits encode(data) XOR P, so a full word is written as poison
+  // and the bank merge poisons a partial one.
+  wire [LDSP_CHK32_W-1:0] poison_check;
+  wire [SLOTS*CODE_W-1:0] fixed_code;
+  wire [SLOTS-1:0] word_ce;
+  wire [SLOTS-1:0] word_ue;
+  wire [SLOTS*LDSP_CHK32_W-1:0] word_syn;
+
+  ldsp_secded_enc #(
+      .K(LDSP_DWORD_W)
+  ) u_poison (
+      .data_i  ({LDSP_DWORD_W{1'b0}}),
+      .poison_i(1'b1),
+      .check_o (poison_check)
+  );
+
+  generate
+    for (f = 0; f < SLOTS; f = f + 1) begin : g_word
+      wire [CODE_W-1:0] raw = head_code[f*CODE_W+:CODE_W];
+      wire [LDSP_DWORD_W-1:0] data;
+      wire [LDSP_CHK32_W-1:0] check;
+      wire [LDSP_CHK32_W-1:0] syn;
+      wire ce;
+      wire ue;
+      wire in_span = f < head_count;
+
+      ldsp_secded_dec #(
+          .K(LDSP_DWORD_W)
+      ) u_dec (
+          .data_i (raw[LDSP_DWORD_W-1:0]),
+          .check_i(raw[CODE_W-1:LDSP_DWORD_W]),
+          .syn_o  (syn),
+          .ce_o   (ce),
+          .ue_o   (ue),
+          .data_o (data),
+          .check_o(check)
+      );
+
+      assign fixed_code[f*CODE_W+:CODE_W] = ue ?
+          {raw[CODE_W-1:LDSP_DWORD_W] ^ syn ^ poison_check, raw[LDSP_DWORD_W-1:0]} : {check, data};
+      assign word_ce[f] = in_span && ce;
+      assign word_ue[f] = in_span && ue;
+      assign word_syn[f*LDSP_CHK32_W+:LDSP_CHK32_W] = syn;
+    end
+  endgenerate
+
+  // First failing word of the span
+  reg [LDSP_CHK32_W-1:0] data_syn;
+
+  always @* begin
+    data_syn = {LDSP_CHK32_W{1'b0}};
+    for (word = SLOTS - 1; word >= 0; word = word - 1) begin
+      if (word_ce[word] || word_ue[word]) data_syn = word_syn[word*LDSP_CHK32_W+:LDSP_CHK32_W];
+    end
+  end
+
+  // ENTRY ERROR EVENT
   // An entry whose address cannot be corrected is dropped without a write.
+  // One event covers the whole entry, with the meta word's syndrome first.
   wire drop = head_ready && head_ue;
   wire drained = drop || (ls_drn_req && dt_drn_gnt);
+  wire meta_error = head_ce || head_ue;
+  wire data_error = |word_ce || |word_ue;
 
   assign ls_drn_req = head_ready && !head_ue;
-  assign err_ev_o   = head_ready && (head_ce || head_ue) && (drop || dt_drn_gnt);
-  assign err_ue_o   = head_ue;
-  assign err_syn_o  = head_syn;
+  assign err_ev_o   = head_ready && (meta_error || data_error) && (drop || dt_drn_gnt);
+  assign err_ue_o   = head_ue || |word_ue;
+  assign err_syn_o  = meta_error ? head_syn : data_syn;
   assign err_idx_o  = head_index;
 
   // BANK MAPPING
@@ -214,7 +311,7 @@ module ldsp_stbuf (
       always @* begin
         code = {CODE_W{1'b0}};
         for (k = 0; k < SLOTS; k = k + 1) begin
-          if (slot == k[LDSP_DBANK_IDX_W-1:0]) code = head_code[k*CODE_W+:CODE_W];
+          if (slot == k[LDSP_DBANK_IDX_W-1:0]) code = fixed_code[k*CODE_W+:CODE_W];
         end
       end
 

@@ -291,9 +291,9 @@ module ldsp_core #(
   wire          ls_sb_err_ue;
   wire [   6:0] ls_sb_err_syn;
   wire [   2:0] ls_sb_err_idx;
-  wire          dt_poison_ev;
-  wire [  15:0] dt_poison_addr;
-  wire [   6:0] dt_poison_syn;
+  wire [   1:0] dt_poison_ev;
+  wire [  31:0] dt_poison_addr;
+  wire [  13:0] dt_poison_syn;
 
   // DMA
   wire          axi_pt_req;
@@ -899,6 +899,9 @@ module ldsp_core #(
       .ls_drn_part    (ls_drn_part),
       .ls_drn_bmask   (ls_drn_bmask),
       .dt_drn_gnt     (dt_drn_gnt),
+      .ij_sb_fire     (1'b0),
+      .ij_index       (16'd0),
+      .ij_mask        (39'd0),
       .ls_sb_err_ev   (ls_sb_err_ev),
       .ls_sb_err_ue   (ls_sb_err_ue),
       .ls_sb_err_syn  (ls_sb_err_syn),
@@ -906,10 +909,16 @@ module ldsp_core #(
   );
 
   // DATA TCM
-  // Idle repair and scrubber ports, as on the program TCM.
+  // The repair, injection and scrubber requesters are not built, so their
+  // ports are idle.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire dt_rep_gnt;
-  wire dt_scr_gnt;
+  wire       dt_rp_gnt;
+  wire       dt_ij_gnt;
+  wire       dt_scr_gnt;
+  wire       dt_scr_rsp;
+  wire       dt_scr_ce;
+  wire       dt_scr_ue;
+  wire [6:0] dt_scr_syn;
   /* verilator lint_on UNUSEDSIGNAL */
 
   ldsp_dtcm u_dtcm (
@@ -942,16 +951,30 @@ module ldsp_core #(
       .dt_dma_ce      (dt_dma_ce),
       .dt_dma_ue      (dt_dma_ue),
       .dt_dma_syn     (dt_dma_syn),
-      .rep_req        (1'b0),
-      .rep_bank       (4'd0),
-      .rep_row        (10'd0),
-      .rep_code       (39'd0),
-      .dt_rep_gnt     (dt_rep_gnt),
-      .scr_req        (1'b0),
-      .scr_bank       (4'd0),
-      .scr_row        (10'd0),
-      .dt_scr_gnt     (dt_scr_gnt)
+      .rp_dt_req      (1'b0),
+      .rp_dt_bank     (4'd0),
+      .rp_dt_row      (10'd0),
+      .dt_rp_gnt      (dt_rp_gnt),
+      .ij_dt_req      (1'b0),
+      .ij_dt_bank     (4'd0),
+      .ij_dt_row      (10'd0),
+      .ij_dt_mask     (39'd0),
+      .dt_ij_gnt      (dt_ij_gnt),
+      .scr_dt_req     (1'b0),
+      .scr_dt_bank    (4'd0),
+      .scr_dt_row     (10'd0),
+      .dt_scr_gnt     (dt_scr_gnt),
+      .dt_scr_rsp     (dt_scr_rsp),
+      .dt_scr_ce      (dt_scr_ce),
+      .dt_scr_ue      (dt_scr_ue),
+      .dt_scr_syn     (dt_scr_syn)
   );
+
+  // Error control takes one drain poison event per cycle, so the second slot
+  // is folded in and is lost when both slots fire together.
+  wire dt_poison_any = |dt_poison_ev;
+  wire [15:0] dt_poison_first_addr = dt_poison_ev[0] ? dt_poison_addr[15:0] : dt_poison_addr[31:16];
+  wire [6:0] dt_poison_first_syn = dt_poison_ev[0] ? dt_poison_syn[6:0] : dt_poison_syn[13:7];
 
   // COMMIT
   ldsp_commit u_commit (
@@ -1128,9 +1151,9 @@ module ldsp_core #(
       .axi_err_array (axi_err_array),
       .axi_err_addr  (axi_err_addr),
       .axi_err_syn   (axi_err_syn),
-      .dt_poison_ev  (dt_poison_ev),
-      .dt_poison_addr(dt_poison_addr),
-      .dt_poison_syn (dt_poison_syn),
+      .dt_poison_ev  (dt_poison_any),
+      .dt_poison_addr(dt_poison_first_addr),
+      .dt_poison_syn (dt_poison_first_syn),
       .pt_poison_ev  (pt_poison_ev),
       .pt_poison_addr(pt_poison_addr),
       .pt_poison_syn (pt_poison_syn),

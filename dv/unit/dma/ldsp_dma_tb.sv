@@ -199,15 +199,23 @@ module ldsp_dma_tb;
       .dt_dma_ce      (dt_ce),
       .dt_dma_ue      (dt_ue),
       .dt_dma_syn     (dt_syn),
-      .rep_req        (1'b0),
-      .rep_bank       (4'd0),
-      .rep_row        (10'd0),
-      .rep_code       (39'd0),
-      .dt_rep_gnt     (),
-      .scr_req        (1'b0),
-      .scr_bank       (4'd0),
-      .scr_row        (10'd0),
-      .dt_scr_gnt     ()
+      .rp_dt_req      (1'b0),
+      .rp_dt_bank     (4'd0),
+      .rp_dt_row      (10'd0),
+      .dt_rp_gnt      (),
+      .ij_dt_req      (1'b0),
+      .ij_dt_bank     (4'd0),
+      .ij_dt_row      (10'd0),
+      .ij_dt_mask     (39'd0),
+      .dt_ij_gnt      (),
+      .scr_dt_req     (1'b0),
+      .scr_dt_bank    (4'd0),
+      .scr_dt_row     (10'd0),
+      .dt_scr_gnt     (),
+      .dt_scr_rsp     (),
+      .dt_scr_ce      (),
+      .dt_scr_ue      (),
+      .dt_scr_syn     ()
   );
 
   int errors = 0;
@@ -434,6 +442,16 @@ module ldsp_dma_tb;
     u_dtcm.g_bank[0].u_bank.u_data.g_1024x32.u_macro.mem[4][0] ^= 1'b1;
     read_burst(32'h0000_0100, INCR, 3, 0, OKAY);
     expect_event(1'b0, 4'd7, 32'h0000_0100, 8'h07);
+
+    // THE WORD THAT DMA FOUND CORRECTABLE IS REWRITTEN
+    repeat (4) @(negedge clk);
+    if (u_dtcm.g_bank[0].u_bank.u_data.g_1024x32.u_macro.mem[4] !==
+        {ref_bytes[32'h103], ref_bytes[32'h102], ref_bytes[32'h101], ref_bytes[32'h100]})
+      fail("correctable word not rewritten after the DMA read");
+    read_burst(32'h0000_0100, INCR, 3, 0, OKAY);
+    repeat (4) @(negedge clk);
+    if (events.size() != 0) fail("rewritten word still reads correctable");
+    events.delete();
     u_ptcm.g_bank[0].u_word0.g_1024x64.u_macro.mem[16][0] ^= 1'b1;
     read_burst(32'h0002_0200, INCR, 3, 0, OKAY);
     expect_event(1'b0, 4'd1, 32'h0000_0200, 8'h07);

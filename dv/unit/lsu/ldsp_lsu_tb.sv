@@ -78,9 +78,9 @@ module ldsp_lsu_tb;
   logic          ls_sb_err_ue;
   logic [   6:0] ls_sb_err_syn;
   logic [   2:0] ls_sb_err_idx;
-  logic          dt_poison_ev;
-  logic [  15:0] dt_poison_addr;
-  logic [   6:0] dt_poison_syn;
+  logic [   1:0] dt_poison_ev;
+  logic [  31:0] dt_poison_addr;
+  logic [  13:0] dt_poison_syn;
   logic          axi_dt_req;
   logic          axi_dt_we;
   logic [  12:0] axi_dt_addr;
@@ -92,8 +92,26 @@ module ldsp_lsu_tb;
   logic          dt_dma_ce;
   logic          dt_dma_ue;
   logic [  13:0] dt_dma_syn;
-  logic          dt_rep_gnt;
+  logic          ij_sb_fire = 1'b0;
+  logic [  15:0] ij_index = '0;
+  logic [  38:0] ij_mask = '0;
+  logic          rp_dt_req = 1'b0;
+  logic [   3:0] rp_dt_bank = '0;
+  logic [   9:0] rp_dt_row = '0;
+  logic          dt_rp_gnt;
+  logic          ij_dt_req = 1'b0;
+  logic [   3:0] ij_dt_bank = '0;
+  logic [   9:0] ij_dt_row = '0;
+  logic [  38:0] ij_dt_mask = '0;
+  logic          dt_ij_gnt;
+  logic          scr_dt_req = 1'b0;
+  logic [   3:0] scr_dt_bank = '0;
+  logic [   9:0] scr_dt_row = '0;
   logic          dt_scr_gnt;
+  logic          dt_scr_rsp;
+  logic          dt_scr_ce;
+  logic          dt_scr_ue;
+  logic [   6:0] dt_scr_syn;
 
   ldsp_lsu u_lsu (
       .clk            (clk),
@@ -150,6 +168,9 @@ module ldsp_lsu_tb;
       .ls_drn_part    (ls_drn_part),
       .ls_drn_bmask   (ls_drn_bmask),
       .dt_drn_gnt     (dt_drn_gnt),
+      .ij_sb_fire     (ij_sb_fire),
+      .ij_index       (ij_index),
+      .ij_mask        (ij_mask),
       .ls_sb_err_ev   (ls_sb_err_ev),
       .ls_sb_err_ue   (ls_sb_err_ue),
       .ls_sb_err_syn  (ls_sb_err_syn),
@@ -186,15 +207,23 @@ module ldsp_lsu_tb;
       .dt_dma_ce      (dt_dma_ce),
       .dt_dma_ue      (dt_dma_ue),
       .dt_dma_syn     (dt_dma_syn),
-      .rep_req        (1'b0),
-      .rep_bank       (4'd0),
-      .rep_row        (10'd0),
-      .rep_code       (39'd0),
-      .dt_rep_gnt     (dt_rep_gnt),
-      .scr_req        (1'b0),
-      .scr_bank       (4'd0),
-      .scr_row        (10'd0),
-      .dt_scr_gnt     (dt_scr_gnt)
+      .rp_dt_req      (rp_dt_req),
+      .rp_dt_bank     (rp_dt_bank),
+      .rp_dt_row      (rp_dt_row),
+      .dt_rp_gnt      (dt_rp_gnt),
+      .ij_dt_req      (ij_dt_req),
+      .ij_dt_bank     (ij_dt_bank),
+      .ij_dt_row      (ij_dt_row),
+      .ij_dt_mask     (ij_dt_mask),
+      .dt_ij_gnt      (dt_ij_gnt),
+      .scr_dt_req     (scr_dt_req),
+      .scr_dt_bank    (scr_dt_bank),
+      .scr_dt_row     (scr_dt_row),
+      .dt_scr_gnt     (dt_scr_gnt),
+      .dt_scr_rsp     (dt_scr_rsp),
+      .dt_scr_ce      (dt_scr_ce),
+      .dt_scr_ue      (dt_scr_ue),
+      .dt_scr_syn     (dt_scr_syn)
   );
 
   // ERROR COUNT
@@ -906,27 +935,45 @@ module ldsp_lsu_tb;
   // POISON EVENTS
   int poison_events = 0;
   int sb_events = 0;
-  int sb_events_expected = 0;
-  int sb_event_index = 0;
+  typedef struct {
+    bit         ue;
+    logic [2:0] index;
+    logic [6:0] syn;
+  } sb_event_t;
+  sb_event_t sb_expect[$];
 
   always @(posedge clk) begin
-    if (rst_n && dt_poison_ev) begin
-      poison_events++;
-      // The two partial words of one drain may be reported in either order.
-      begin
+    for (int slot = 0; slot < 2; slot++) begin
+      if (rst_n && dt_poison_ev[slot]) begin
         int found[$];
-        found = expect_poison.find_first_index(a) with (a == int'(dt_poison_addr));
-        if (found.size() == 0) fail($sformatf("unexpected poison at %h", dt_poison_addr));
+        int address;
+        address = int'(dt_poison_addr[slot*16+:16]);
+        poison_events++;
+        // The two partial words of one drain may be reported in either slot.
+        found = expect_poison.find_first_index(a) with (a == address);
+        if (found.size() == 0) fail($sformatf("unexpected poison at %h", address));
         else expect_poison.delete(found[0]);
       end
     end
+    if (rst_n && dt_poison_ev == 2'b10) fail("second poison slot used alone");
     if (rst_n && ls_sb_err_ev) begin
       sb_events++;
-      if (ls_sb_err_ue) fail("uncorrectable store buffer address");
-      if (ls_sb_err_idx != 3'(sb_event_index))
-        fail($sformatf(
-             "store buffer error at entry %0d, expected %0d", ls_sb_err_idx, sb_event_index));
-      if (sb_events > sb_events_expected) fail("store buffer address error without an upset");
+      if (sb_expect.size() == 0) begin
+        fail($sformatf("store buffer error at entry %0d without an upset", ls_sb_err_idx));
+      end else begin
+        sb_event_t e;
+        e = sb_expect.pop_front();
+        if (ls_sb_err_ue !== e.ue || ls_sb_err_idx !== e.index || ls_sb_err_syn !== e.syn)
+          fail($sformatf(
+               "store buffer error ue %0d entry %0d syn %h, expected %0d %0d %h",
+               ls_sb_err_ue,
+               ls_sb_err_idx,
+               ls_sb_err_syn,
+               e.ue,
+               e.index,
+               e.syn
+               ));
+      end
     end
   end
 
@@ -1003,10 +1050,8 @@ module ldsp_lsu_tb;
              trapped_count, load_count, hold_cycles);
     $display("DMA beats %0d, longest wait %0d cycles", dma_beats, dma_max_wait);
     check_coverage();
-    $display("control upsets %0d, store buffer address errors %0d", upsets, sb_events);
-    if (sb_events != sb_events_expected)
-      fail($sformatf("%0d store buffer address errors, expected %0d", sb_events, sb_events_expected
-           ));
+    $display("control upsets %0d, store buffer errors %0d", upsets, sb_events);
+    if (sb_expect.size() != 0) fail($sformatf("%0d store buffer errors missing", sb_expect.size()));
     if (errors == 0) $display("PASS");
     else $display("FAIL (%0d errors)", errors);
     $finish;
