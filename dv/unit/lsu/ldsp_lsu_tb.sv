@@ -1025,6 +1025,132 @@ module ldsp_lsu_tb;
     end
   end
 
+  // BANK WRITES
+  logic [15:0] bank_we;
+  int bank_writes[16];
+
+  for (genvar b = 0; b < 16; b++) begin : g_bank_we
+    assign bank_we[b] = u_dtcm.g_bank[b].u_bank.u_data.en_i && u_dtcm.g_bank[b].u_bank.u_data.we_i;
+  end
+
+  always @(posedge clk) begin
+    for (int b = 0; b < 16; b++) if (rst_n && bank_we[b]) bank_writes[b]++;
+  end
+
+  // REQUEST PORTS
+  // Each request is raised after a falling edge and dropped after the rising
+  // edge that takes its grant.
+  task automatic request_repair(input int word);
+    @(negedge clk);
+    rp_dt_req  = 1'b1;
+    rp_dt_bank = 4'(word);
+    rp_dt_row  = 10'(word >> 4);
+    #1;
+    while (!dt_rp_gnt) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    #1 rp_dt_req = 1'b0;
+  endtask
+
+  task automatic request_injection(input int word, input logic [38:0] mask);
+    @(negedge clk);
+    ij_dt_req  = 1'b1;
+    ij_dt_bank = 4'(word);
+    ij_dt_row  = 10'(word >> 4);
+    ij_dt_mask = mask;
+    #1;
+    while (!dt_ij_gnt) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    #1 ij_dt_req = 1'b0;
+  endtask
+
+  // Scrubber reads are checked two cycles after each grant.
+  typedef struct {
+    int word;
+    int cls;
+    logic [6:0] syn;
+  } scrub_t;
+  scrub_t scrub_expect[$];
+  int scrub_responses = 0;
+
+  task automatic request_scrub(input int word);
+    @(negedge clk);
+    scr_dt_req  = 1'b1;
+    scr_dt_bank = 4'(word);
+    scr_dt_row  = 10'(word >> 4);
+    #1;
+    while (!dt_scr_gnt) begin
+      @(negedge clk);
+      #1;
+    end
+    scrub_expect.push_back('{word, ref_class(bd_read(word)), ref_syndrome(bd_read(word))});
+    @(posedge clk);
+    #1 scr_dt_req = 1'b0;
+  endtask
+
+  logic [1:0] scr_granted;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) scr_granted <= '0;
+    else scr_granted <= {scr_granted[0], dt_scr_gnt};
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && dt_scr_rsp !== scr_granted[1]) fail("scrub response not two cycles after its grant");
+    if (rst_n && dt_scr_rsp) begin
+      scrub_responses++;
+      if (scrub_expect.size() == 0) begin
+        fail("scrub response without a read");
+      end else begin
+        scrub_t e;
+        e = scrub_expect.pop_front();
+        if (dt_scr_ce !== (e.cls == 1) || dt_scr_ue !== (e.cls == 2) ||
+            (e.cls != 0 && dt_scr_syn !== e.syn))
+          fail($sformatf(
+               "scrub of word %h: ce %0d ue %0d syn %h, expected class %0d syn %h",
+               e.word * 4,
+               dt_scr_ce,
+               dt_scr_ue,
+               dt_scr_syn,
+               e.cls,
+               e.syn
+               ));
+      end
+    end
+  end
+
+  // Store-buffer injection for one cycle
+  task automatic inject_entry(input int entry, input int field, input logic [38:0] mask);
+    ij_sb_fire = 1'b1;
+    ij_index   = 16'(entry * 16 + field);
+    ij_mask    = mask;
+    @(negedge clk);
+    ij_sb_fire = 1'b0;
+  endtask
+
+  // Model words saved around an entry the buffer is expected to drop
+  logic [7:0] saved_bytes[int];
+  int saved_state[int];
+
+  task automatic save_words(input int first, input int count);
+    saved_bytes.delete();
+    saved_state.delete();
+    for (int w = first; w < first + count; w++) begin
+      saved_state[w] = word_state[w];
+      for (int b = 0; b < 4; b++) saved_bytes[w*4+b] = model[w*4+b];
+    end
+  endtask
+
+  task automatic restore_words();
+    foreach (saved_state[w]) word_state[w] = saved_state[w];
+    foreach (saved_bytes[a]) model[a] = saved_bytes[a];
+  endtask
+
   // SEQUENCES
   `include "ldsp_lsu_tests.svh"
 

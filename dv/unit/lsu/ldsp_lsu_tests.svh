@@ -412,6 +412,13 @@ task automatic run_tests();
   test_agu_random();
   test_errors();
   test_entry_upset();
+  test_repair();
+  test_dma_rewrite();
+  test_inject();
+  test_scrub();
+  test_double_poison();
+  test_straddle();
+  test_stbuf_inject();
   test_parity();
   test_drain_starve();
   test_dma_against_drains();
@@ -426,4 +433,311 @@ task automatic run_tests();
   drain_all();
   repeat (20) @(posedge clk);
   test_dma_poison();
+endtask
+
+// REPAIR OF ONE WORD
+// The repair writes the corrected word only when its own read is correctable.
+task automatic check_repair(input int word, input bit expect_write, input logic [38:0] expect_code);
+  int bank = word & 15;
+  int writes = bank_writes[bank];
+  request_repair(word);
+  repeat (4) @(posedge clk);
+  if (bank_writes[bank] - writes != int'(expect_write))
+    fail($sformatf(
+         "repair of word %h: %0d writes, expected %0d", word * 4, bank_writes[bank] - writes,
+         expect_write));
+  if (bd_read(word) !== expect_code)
+    fail($sformatf("repair of word %h left %h, expected %h", word * 4, bd_read(word), expect_code));
+endtask
+
+task automatic wait_dma_idle();
+  while (dma_directed.size() != 0 || axi_dt_req || dma_pending_read.size() != 0) @(posedge clk);
+  repeat (6) @(posedge clk);
+endtask
+
+task automatic test_repair();
+  int word;
+  logic [38:0] code;
+  drain_all();
+
+  // correctable data bit and check bit
+  word = 32'h5800 >> 2;
+  inject_flip(word, 7);
+  check_repair(word, 1, ref_encode(model_word(word)));
+  word_state[word] = 0;
+  word = 32'h5844 >> 2;
+  inject_flip(word, 35);
+  check_repair(word, 1, ref_encode(model_word(word)));
+  word_state[word] = 0;
+
+  // clean and uncorrectable words are left alone
+  word = 32'h5808 >> 2;
+  check_repair(word, 0, bd_read(word));
+  word = 32'h580c >> 2;
+  inject_flip(word, 3);
+  inject_flip(word, 9);
+  code = bd_read(word);
+  check_repair(word, 0, code);
+
+  // a DMA write lands between the read that found the error and the repair
+  word = 32'h9800 >> 2;
+  inject_flip(word, 12);
+  dma_directed.push_back('{1, 13'(word >> 1), {$urandom, $urandom}, 8'hff});
+  wait_dma_idle();
+  check_repair(word, 0, ref_encode(model_word(word)));
+  word = 32'h9808 >> 2;
+  inject_flip(word, 20);
+  dma_directed.push_back('{1, 13'(word >> 1), {$urandom, $urandom}, 8'h01});
+  wait_dma_idle();
+  check_repair(word, 0, ref_encode(model_word(word)));
+
+  // a repair and a DMA write to the same word requested in one cycle
+  word = 32'h9810 >> 2;
+  inject_flip(word, 30);
+  @(negedge clk);
+  dma_directed.push_back('{1, 13'(word >> 1), {$urandom, $urandom}, 8'h0f});
+  request_repair(word);
+  wait_dma_idle();
+  if (bd_read(word) !== ref_encode(model_word(word)))
+    fail($sformatf("repair against a DMA write left %h", bd_read(word)));
+endtask
+
+// DMA READ REWRITE
+// A DMA read corrects the data it returns and the data TCM rewrites the
+// stored word. Two reads on one bank pair in different rows follow back to
+// back, so the second waits for the first one's rewrite slot.
+task automatic test_dma_rewrite();
+  int words[4] = '{32'h9900 >> 2, 32'h9904 >> 2, 32'h9940 >> 2, 32'h9a08 >> 2};
+  foreach (words[k]) inject_flip(words[k], 4 * k + 1);
+  dma_directed.push_back('{0, 13'(words[0] >> 1), 64'd0, 8'h00});
+  dma_directed.push_back('{0, 13'(words[2] >> 1), 64'd0, 8'h00});
+  dma_directed.push_back('{0, 13'(words[2] >> 1), 64'd0, 8'h00});
+  dma_directed.push_back('{0, 13'(words[3] >> 1), 64'd0, 8'h00});
+  wait_dma_idle();
+  foreach (words[k]) begin
+    if (bd_read(words[k]) !== ref_encode(model_word(words[k])))
+      fail($sformatf("DMA read left word %h as %h", words[k] * 4, bd_read(words[k])));
+    word_state[words[k]] = 0;
+  end
+endtask
+
+// INJECTION
+task automatic test_inject();
+  int word;
+  logic [38:0] code;
+  logic [38:0] mask;
+  drain_all();
+
+  // one bit: a load finds it correctable
+  word = 32'h5900 >> 2;
+  code = bd_read(word);
+  mask = 39'd1 << 13;
+  request_injection(word, mask);
+  repeat (4) @(posedge clk);
+  if (bd_read(word) !== (code ^ mask)) fail($sformatf("one-bit injection left %h", bd_read(word)));
+  word_state[word] = 1;
+  push(make_op(LDSP_LS_LW, word * 4, '0));
+  drain_all();
+
+  // one check bit on a word that already has a correctable error is two bits
+  word = 32'h5904 >> 2;
+  inject_flip(word, 2);
+  code = bd_read(word);
+  mask = 39'd1 << 37;
+  request_injection(word, mask);
+  repeat (4) @(posedge clk);
+  if (bd_read(word) !== (code ^ mask)) fail($sformatf("injection left %h", bd_read(word)));
+  word_state[word] = 2;
+
+  // two bits: a load traps
+  word = 32'h5908 >> 2;
+  code = bd_read(word);
+  mask = (39'd1 << 0) | (39'd1 << 31);
+  request_injection(word, mask);
+  repeat (4) @(posedge clk);
+  if (bd_read(word) !== (code ^ mask)) fail($sformatf("two-bit injection left %h", bd_read(word)));
+  word_state[word] = 2;
+  push(make_op(LDSP_LS_LW, word * 4, '0));
+  push(make_op(LDSP_LS_VLD, 32'h58f2, '0));
+  drain_all();
+
+  // an injection and a core load on its bank in one cycle
+  word = 32'h590c >> 2;
+  code = bd_read(word);
+  mask = 39'd1 << 38;
+  push(make_op(LDSP_LS_LW, 32'h5a0c, '0));
+  request_injection(word, mask);
+  drain_all();
+  if (bd_read(word) !== (code ^ mask)) fail($sformatf("injection left %h", bd_read(word)));
+  word_state[word] = 1;
+endtask
+
+// SCRUBBER READS
+task automatic test_scrub();
+  int word;
+  drain_all();
+
+  // clean, correctable and uncorrectable words one at a time
+  word = 32'h5b00 >> 2;
+  request_scrub(word);
+  word = 32'h5b04 >> 2;
+  inject_flip(word, 22);
+  request_scrub(word);
+  repeat (6) @(posedge clk);
+  if (bd_read(word) !== ref_encode(model_word(word)))
+    fail($sformatf("scrubbed correctable word left %h", bd_read(word)));
+  word_state[word] = 0;
+  word = 32'h5b08 >> 2;
+  inject_poison(word);
+  begin
+    logic [38:0] code = bd_read(word);
+    int writes = bank_writes[word&15];
+    request_scrub(word);
+    repeat (6) @(posedge clk);
+    if (bd_read(word) !== code || bank_writes[word&15] != writes)
+      fail("scrubber changed an uncorrectable word");
+  end
+
+  // a stream of back-to-back reads over two rows with correctable words
+  for (int k = 0; k < 32; k += 5) inject_flip((32'h5c00 >> 2) + k, k);
+  fork
+    for (int k = 0; k < 32; k++) request_scrub((32'h5c00 >> 2) + k);
+    begin
+      push(make_op(LDSP_LS_LW, 32'h5c04, '0));
+      push(make_op(LDSP_LS_LH, 32'h5c0e, '0));
+      push(make_op(LDSP_LS_SB, 32'h5c41, random_data()));
+    end
+  join
+  drain_all();
+  repeat (8) @(posedge clk);
+  for (int k = 0; k < 32; k += 5) begin
+    int w = (32'h5c00 >> 2) + k;
+    if (bd_read(w) !== ref_encode(model_word(w)))
+      fail($sformatf("stream left correctable word %h as %h", w * 4, bd_read(w)));
+    word_state[w] = 0;
+  end
+  if (scrub_expect.size() != 0) fail("scrub responses missing");
+endtask
+
+// TWO DRAINS IN A ROW, EACH POISONING TWO WORDS
+task automatic test_double_poison();
+  int events = poison_events;
+  op_t o;
+  drain_all();
+  bubble_percent = 0;
+  inject_poison(32'h5d00 >> 2);
+  inject_poison(32'h5d20 >> 2);
+  inject_poison(32'h5d60 >> 2);
+  inject_poison(32'h5d80 >> 2);
+  o = make_op(LDSP_LS_VST, 32'h5d02, random_data());
+  o.force_commit = 1;
+  push(o);
+  o = make_op(LDSP_LS_VST, 32'h5d62, random_data());
+  o.force_commit = 1;
+  push(o);
+  drain_all();
+  if (poison_events - events != 4)
+    fail($sformatf("%0d poison events from two drains, expected 4", poison_events - events));
+  if (expect_poison.size() != 0) fail("drain poison event missing");
+  bubble_percent = 20;
+endtask
+
+// SUB-WORD STORE ACROSS TWO BANKS WITH ONE WORD UNCORRECTABLE
+task automatic test_straddle();
+  op_t o;
+  int  id;
+  int  last;
+  int  writes;
+  drain_all();
+  bubble_percent = 0;
+
+  // found by the check read in E1: the store traps and writes nothing
+  inject_poison(32'h5e20 >> 2);
+  writes = bank_writes[0] + bank_writes[8];
+  push(make_op(LDSP_LS_VST, 32'h5e02, random_data()));
+  drain_all();
+  if (bank_writes[0] + bank_writes[8] != writes) fail("trapped store wrote a partial word");
+
+  // an upset after the check read: the drain poisons that word and merges the other
+  o = make_op(LDSP_LS_VST, 32'h5e42, random_data());
+  id = next_id;
+  push(o);
+  last = 32'h5e60 >> 2;
+  while (!(c_v && c_op.id == id)) @(negedge clk);
+  inject_flip(last, 6);
+  inject_flip(last, 7);
+  word_state[last] = 0;
+  expect_poison.push_back(last * 4);
+  @(posedge clk);
+  #1 word_state[last] = 2;
+  drain_all();
+  if (expect_poison.size() != 0) fail("straddling store did not poison its upset word");
+  bubble_percent = 20;
+endtask
+
+// STORE-BUFFER INJECTION
+// Each case injects into the entry of one vector store at an odd halfword,
+// whose fields 0 and 8 are its partial words and 9 its address and masks.
+task automatic inject_store(input logic [31:0] addr, input int field, input logic [38:0] mask,
+                            input bit expect_ue, input bit dropped, input bit poisons);
+  op_t o;
+  int entry;
+  int id = next_id;
+  int first = addr >> 2;
+  o = make_op(LDSP_LS_VST, addr, random_data());
+  if (dropped) save_words(first, 9);
+  push(o);
+  while (!u_lsu.alloc_e1) @(negedge clk);
+  entry = u_lsu.u_stbuf.tail_ptr[2:0];
+  @(negedge clk);
+  inject_entry(entry, field, mask);
+  sb_expect.push_back('{expect_ue, 3'(entry), ref_syndrome(mask)});
+  if (poisons) begin
+    while (!(c_v && c_op.id == id)) @(negedge clk);
+    @(posedge clk);
+    #1 word_state[first+field] = 2;
+  end
+  drain_all();
+  if (dropped) restore_words();
+  if (sb_expect.size() != 0) fail($sformatf("no store buffer event for field %0d", field));
+endtask
+
+task automatic test_stbuf_inject();
+  int entry;
+  op_t o;
+  drain_all();
+  bubble_percent = 0;
+
+  // data words: one bit is corrected, two bits poison the word
+  inject_store(32'h6a02, 4, 39'd1 << 10, 0, 0, 0);
+  inject_store(32'h6a42, 0, 39'd1 << 35, 0, 0, 0);
+  inject_store(32'h6a82, 8, 39'd1 << 2, 0, 0, 0);
+  inject_store(32'h6ac2, 3, 39'h6, 1, 0, 1);
+  inject_store(32'h6b02, 8, 39'h3 << 20, 1, 0, 1);
+  inject_store(32'h6b42, 0, 39'h101, 1, 0, 1);
+
+  // the address and mask word: one bit is corrected, two drop the entry
+  inject_store(32'h6b82, 9, 39'd1 << 3, 0, 0, 0);
+  inject_store(32'h6bc2, 9, 39'd1 << 36, 0, 0, 0);
+  inject_store(32'h6c02, 9, 39'h3 << 4, 1, 1, 0);
+
+  // a field the entry does not use changes nothing
+  o = make_op(LDSP_LS_SW, 32'h6c44, random_data());
+  push(o);
+  while (!u_lsu.alloc_e1) @(negedge clk);
+  entry = u_lsu.u_stbuf.tail_ptr[2:0];
+  @(negedge clk);
+  inject_entry(entry, 5, 39'd1);
+  drain_all();
+
+  // an injection into the entry written in the same cycle lands after the write
+  o = make_op(LDSP_LS_VST, 32'h6c82, random_data());
+  push(o);
+  while (!u_lsu.alloc_e1) @(negedge clk);
+  entry = u_lsu.u_stbuf.tail_ptr[2:0];
+  sb_expect.push_back('{0, 3'(entry), ref_syndrome(39'd1 << 5)});
+  inject_entry(entry, 2, 39'd1 << 5);
+  drain_all();
+  if (sb_expect.size() != 0) fail("no store buffer event for an injection at allocation");
+  bubble_percent = 20;
 endtask
