@@ -962,6 +962,9 @@ module ldsp_core #(
       .ls_drn_part    (ls_drn_part),
       .ls_drn_bmask   (ls_drn_bmask),
       .dt_drn_gnt     (dt_drn_gnt),
+      .ij_sb_fire     (1'b0),
+      .ij_index       (16'd0),
+      .ij_mask        (39'd0),
       .ls_sb_err_ev   (ls_sb_err_ev),
       .ls_sb_err_ue   (ls_sb_err_ue),
       .ls_sb_err_syn  (ls_sb_err_syn),
@@ -969,10 +972,15 @@ module ldsp_core #(
   );
 
   // DATA TCM
-  // Idle repair and scrubber ports, as on the program TCM.
+  // The repair, injection and scrubber requesters are not built, so their
+  // ports are idle.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire dt_rep_gnt;
-  wire dt_scr_gnt;
+  wire       dt_ij_gnt;
+  wire       dt_scr_gnt;
+  wire       dt_scr_rsp;
+  wire       dt_scr_ce;
+  wire       dt_scr_ue;
+  wire [6:0] dt_scr_syn;
   /* verilator lint_on UNUSEDSIGNAL */
 
   ldsp_dtcm u_dtcm (
@@ -991,9 +999,9 @@ module ldsp_core #(
       .ls_drn_part    (ls_drn_part),
       .ls_drn_bmask   (ls_drn_bmask),
       .dt_drn_gnt     (dt_drn_gnt),
-      .dt_poison_ev   (dt_poison_ev[0]),
-      .dt_poison_addr (dt_poison_addr[15:0]),
-      .dt_poison_syn  (dt_poison_syn[6:0]),
+      .dt_poison_ev   (dt_poison_ev),
+      .dt_poison_addr (dt_poison_addr),
+      .dt_poison_syn  (dt_poison_syn),
       .axi_dt_req     (axi_dt_req),
       .axi_dt_we      (axi_dt_we),
       .axi_dt_addr    (axi_dt_addr),
@@ -1005,26 +1013,27 @@ module ldsp_core #(
       .dt_dma_ce      (dt_dma_ce),
       .dt_dma_ue      (dt_dma_ue),
       .dt_dma_syn     (dt_dma_syn),
-      .rep_req        (1'b0),
-      .rep_bank       (4'd0),
-      .rep_row        (10'd0),
-      .rep_code       (39'd0),
-      .dt_rep_gnt     (dt_rep_gnt),
-      .scr_req        (1'b0),
-      .scr_bank       (4'd0),
-      .scr_row        (10'd0),
-      .dt_scr_gnt     (dt_scr_gnt)
+      .rp_dt_req      (rp_dt_req),
+      .rp_dt_bank     (rp_dt_bank),
+      .rp_dt_row      (rp_dt_row),
+      .dt_rp_gnt      (dt_rp_gnt),
+      .ij_dt_req      (1'b0),
+      .ij_dt_bank     (4'd0),
+      .ij_dt_row      (10'd0),
+      .ij_dt_mask     (39'd0),
+      .dt_ij_gnt      (dt_ij_gnt),
+      .scr_dt_req     (1'b0),
+      .scr_dt_bank    (4'd0),
+      .scr_dt_row     (10'd0),
+      .dt_scr_gnt     (dt_scr_gnt),
+      .dt_scr_rsp     (dt_scr_rsp),
+      .dt_scr_ce      (dt_scr_ce),
+      .dt_scr_ue      (dt_scr_ue),
+      .dt_scr_syn     (dt_scr_syn)
   );
 
-  // The bank reports one poison event per cycle so far.
-  assign dt_poison_ev[1] = 1'b0;
-  assign dt_poison_addr[31:16] = 16'd0;
-  assign dt_poison_syn[13:7] = 7'd0;
-
   // REPAIR SEQUENCER
-  // The bank repair ports write a code word supplied with the request, which
-  // is not the re-reading repair, so no TCM repair is granted yet.
-  assign dt_rp_gnt = 1'b0;
+  // The program TCM repair port is not built yet, so it is never granted.
   assign pt_rp_gnt = 1'b0;
 
   ldsp_repair u_repair (
