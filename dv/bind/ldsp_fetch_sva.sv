@@ -20,7 +20,13 @@ module ldsp_fetch_sva (
     input logic [127:0] fe_syl_d,
     input logic [  2:0] fe_len_d,
     input logic [ 14:0] fe_next_pc_d,
-    input logic [  1:0] fe_cw_n_d
+    input logic [  1:0] fe_cw_n_d,
+    input logic         replay_q,
+    input logic         fe_replay_f1,
+    input logic         cm_replay,
+    input logic         cm_squash,
+    input logic         armed_q,
+    input logic         keep_named
 );
 
   // BUFFER BOUNDS
@@ -78,6 +84,22 @@ module ldsp_fetch_sva (
       fe_v_d && $stable(fe_pc_d) && $stable(bundle_syl) && $stable(fe_len_d)
       && $stable(fe_next_pc_d));
 
+  // REPLAY FETCH
+  // The restart after a replay meets no R redirect, because the pipeline
+  // behind fetch is empty.
+  a_replay_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_q |-> !redirect_r);
+
+  a_replay_with_squash :
+  assert property (@(posedge clk) disable iff (!rst_n) cm_replay |-> cm_squash);
+
+  a_replay_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) cm_replay |=> replay_q);
+
+  // Substitution is armed only by a replay that names the kept word.
+  a_armed_by_replay :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(armed_q) |-> $past(cm_replay && keep_named));
+
 endmodule
 
 bind ldsp_fetch ldsp_fetch_sva u_fetch_sva (
@@ -102,5 +124,11 @@ bind ldsp_fetch ldsp_fetch_sva u_fetch_sva (
     .fe_syl_d      (fe_syl_d),
     .fe_len_d      (fe_len_d),
     .fe_next_pc_d  (fe_next_pc_d),
-    .fe_cw_n_d     (fe_cw_n_d)
+    .fe_cw_n_d     (fe_cw_n_d),
+    .replay_q      (replay_q),
+    .fe_replay_f1  (fe_replay_f1),
+    .cm_replay     (cm_replay),
+    .cm_squash     (cm_squash),
+    .armed_q       (armed_q),
+    .keep_named    (keep_named)
 );

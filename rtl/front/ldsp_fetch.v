@@ -38,18 +38,32 @@ module ldsp_fetch (
     input wire [14:0] cm_le1,
     input wire [31:0] cm_lc1,
     input wire        cm_fetch_en,
+    input wire        cm_replay,
+    input wire [ 3:0] cm_rep_array,
+    input wire [31:0] cm_rep_addr,
+
+    // FETCH BUFFER INJECTION
+    input wire        ij_fbuf_fire,
+    input wire [15:0] ij_index,
+    input wire [71:0] ij_mask,
 
     // PROGRAM TCM
     output wire         fe_req_f1,
     output wire         fe_redirect_f1,
+    output wire         fe_replay_f1,
     output wire [ 10:0] fe_line_f1,
     input  wire         pt_gnt_f1,
     input  wire [143:0] pt_line0_f2,
     input  wire [143:0] pt_line1_f2
 );
 
+  `include "ldsp_params.vh"
+
   localparam integer PcW = 15;
   localparam integer LineW = 11;
+  localparam integer WordCodeW = 72;
+  localparam integer WordW = 64;
+  localparam integer AddrW = 12;
   localparam integer CountW = 32;
   localparam [2:0] Entries = 3'd4;
 
@@ -169,6 +183,19 @@ module ldsp_fetch (
   assign fe_redirect_f1 = redirect_r || (line_req && req_pair);
   assign fe_line_f1 = redirect_r ? sc_target_r[PcW-1:4] : req_line;
 
+  // REPLAY FETCH
+  // The restart after cm_replay reads the bundle's two lines at the replay
+  // rank. The pipeline is empty then, so no R redirect can meet it.
+  reg replay_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) replay_q <= 1'b0;
+    else if (cm_squash) replay_q <= cm_replay;
+    else if (line_gnt || redirect_r) replay_q <= 1'b0;
+  end
+
+  assign fe_replay_f1 = replay_q && restart_q && line_req;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_v_q <= 1'b0;
@@ -253,6 +280,94 @@ module ldsp_fetch (
       .fe_align_count (align_count)
   );
 
+  // CORRECTABLE WORD SEEN IN D
+  // The first failing word of a bundle that D takes is kept with its
+  // correction when it is correctable, as decode reports it. A replay that
+  // names the word arms it, and from then on a fetched copy that is still the
+  // same raw word enters the buffer corrected.
+  wire [           3*WordCodeW-1:0] cw_fixed;
+  wire [                       2:0] cw_ce;
+  wire [                       2:0] cw_ue;
+
+  genvar word;
+  generate
+    for (word = 0; word < 3; word = word + 1) begin : g_word
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [7:0] syndrome;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      ldsp_secded_dec #(
+          .K(WordW)
+      ) u_secded (
+          .data_i (fe_cw_d[WordCodeW*word+:WordW]),
+          .check_i(fe_cw_d[WordCodeW*word+WordW+:8]),
+          .syn_o  (syndrome),
+          .ce_o   (cw_ce[word]),
+          .ue_o   (cw_ue[word]),
+          .data_o (cw_fixed[WordCodeW*word+:WordW]),
+          .check_o(cw_fixed[WordCodeW*word+WordW+:8])
+      );
+    end
+  endgenerate
+
+  reg                   found;
+  reg                   found_ce;
+  reg [  WordCodeW-1:0] found_raw;
+  reg [  WordCodeW-1:0] found_fixed;
+  reg [      AddrW-1:0] found_addr;
+  integer               index;
+
+  always @(*) begin
+    found = 1'b0;
+    found_ce = 1'b0;
+    found_raw = fe_cw_d[WordCodeW-1:0];
+    found_fixed = cw_fixed[WordCodeW-1:0];
+    found_addr = fe_cw_addr_d[AddrW-1:0];
+    for (index = 0; index < 3; index = index + 1) begin
+      if (!found && (index < fe_cw_n_d) && (cw_ce[index] || cw_ue[index])) begin
+        found = 1'b1;
+        found_ce = cw_ce[index];
+        found_raw = fe_cw_d[WordCodeW*index+:WordCodeW];
+        found_fixed = cw_fixed[WordCodeW*index+:WordCodeW];
+        found_addr = fe_cw_addr_d[AddrW*index+:AddrW];
+      end
+    end
+  end
+
+  reg                 keep_v_q;
+  reg                 armed_q;
+  reg [WordCodeW-1:0] keep_raw_q;
+  reg [WordCodeW-1:0] keep_fixed_q;
+  reg [    AddrW-1:0] keep_addr_q;
+
+  wire keep_new = dec_take_d && !cm_squash && found_ce;
+  wire keep_named = keep_v_q && (cm_rep_array == LDSP_ARR_PTCM) &&
+      (cm_rep_addr == {17'd0, keep_addr_q, 3'b000});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      keep_v_q <= 1'b0;
+      armed_q  <= 1'b0;
+    end else if (cm_replay) begin
+      armed_q <= keep_named;
+    end else if (keep_new) begin
+      keep_v_q <= 1'b1;
+      armed_q  <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (keep_new) begin
+      keep_raw_q   <= found_raw;
+      keep_fixed_q <= found_fixed;
+      keep_addr_q  <= found_addr;
+    end
+  end
+
+  // The line compare uses registers only, so it settles while the TCM reads.
+  wire sub_line0 = armed_q && (keep_addr_q[AddrW-1:1] == last_line_q);
+  wire sub_line1 = armed_q && (keep_addr_q[AddrW-1:1] == last_line1);
+
   // BUFFER AND ALIGNER
   ldsp_fetch_buf u_buf (
       .clk         (clk),
@@ -263,6 +378,14 @@ module ldsp_fetch (
       .fe_cap_line (last_line_q),
       .pt_line0_f2 (pt_line0_f2),
       .pt_line1_f2 (pt_line1_f2),
+      .fe_sub_line0(sub_line0),
+      .fe_sub_line1(sub_line1),
+      .fe_sub_word (keep_addr_q[0]),
+      .fe_sub_raw  (keep_raw_q),
+      .fe_sub_fixed(keep_fixed_q),
+      .ij_fbuf_fire(ij_fbuf_fire),
+      .ij_index    (ij_index),
+      .ij_mask     (ij_mask),
       .fe_advance  (advance),
       .fe_occupancy(occupancy),
       .fe_head_code(head_code),

@@ -1,4 +1,4 @@
-// Program TCM of two line banks with fetch, DMA, repair and scrub arbitration.
+// Program TCM of two line banks with fetch, DMA, repair, injection and scrub arbitration.
 module ldsp_ptcm (
     input wire clk,
     input wire rst_n,
@@ -6,10 +6,14 @@ module ldsp_ptcm (
     // FETCH
     input  wire         fe_req_f1,
     input  wire         fe_redirect_f1,  // line and line + 1 in one cycle
+    input  wire         fe_replay_f1,    // the two-line read restarts a replay
     input  wire [ 10:0] fe_line_f1,
     output wire         pt_gnt_f1,
     output wire [143:0] pt_line0_f2,
     output wire [143:0] pt_line1_f2,
+
+    // COMMIT
+    input wire cm_replay,
 
     // DMA
     input  wire        axi_pt_req,
@@ -29,11 +33,16 @@ module ldsp_ptcm (
     output wire [14:0] pt_poison_addr,  // byte address
     output wire [ 7:0] pt_poison_syn,
 
-    // REPAIR, WHOLE CODE WORDS
-    input  wire        rep_pt_req,
-    input  wire [11:0] rep_pt_addr,
-    input  wire [71:0] rep_pt_code,
-    output wire        pt_rep_gnt,
+    // REPAIR
+    input  wire        rp_pt_req,
+    input  wire [11:0] rp_pt_addr,
+    output wire        pt_rp_gnt,
+
+    // INJECTION
+    input  wire        ij_pt_req,
+    input  wire [11:0] ij_pt_addr,
+    input  wire [71:0] ij_pt_mask,
+    output wire        pt_ij_gnt,
 
     // SCRUB READS
     input  wire        scr_pt_req,
@@ -52,12 +61,23 @@ module ldsp_ptcm (
   localparam integer CheckW = LDSP_CHK64_W;
   localparam integer CodeW = LDSP_PCODE_W;
   localparam integer AddrW = 12;
+  localparam integer QueueDepth = 3;
+  localparam integer QueueCountW = 2;
+
+  // OPERATIONS IN THE RESPONSE PIPE
+  localparam [2:0] OpDma = 3'd0;
+  localparam [2:0] OpDmaWrite = 3'd1;
+  localparam [2:0] OpDmaMerge = 3'd2;
+  localparam [2:0] OpScrub = 3'd3;
+  localparam [2:0] OpRepair = 3'd4;
+  localparam [2:0] OpInject = 3'd5;
 
   // DMA AGE
   // A beat that keeps losing climbs above sequential fetch and then above a
-  // redirect, so fetch alone can hold a DMA beat back for two cycles at most.
+  // plain redirect.
   reg [1:0] dma_lost_q;
   wire dma_part = axi_pt_we && (axi_pt_wstrb != 8'hff);
+  wire dma_read = !axi_pt_we || dma_part;
   wire dma_old = dma_lost_q[1];
   wire dma_aged = dma_lost_q[0];
 
@@ -67,32 +87,45 @@ module ldsp_ptcm (
     else if (!dma_old) dma_lost_q <= dma_lost_q + 2'd1;
   end
 
+  // REDIRECT AGE
+  // A two-line read that has been refused three times ranks above every DMA
+  // beat, so a stream of partial DMA writes cannot hold it off.
+  reg  [1:0] redirect_wait_q;
+  wire       pair_req = fe_req_f1 && fe_redirect_f1;
+  wire       replay_req = pair_req && fe_replay_f1;
+  wire       redirect_aged = (redirect_wait_q == 2'd3);
+  wire       aged_req = pair_req && !fe_replay_f1 && redirect_aged;
+  wire       plain_req = pair_req && !fe_replay_f1 && !redirect_aged;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) redirect_wait_q <= 2'd0;
+    else if (!pair_req || fe_replay_f1 || pt_gnt_f1) redirect_wait_q <= 2'd0;
+    else if (!redirect_aged) redirect_wait_q <= redirect_wait_q + 2'd1;
+  end
+
   // RESPONSE PIPE
   // Stage 1 is the cycle after the grant. Stage 2 holds the raw code word and
-  // returns the response, and a partial write writes its bank from there.
+  // returns the response, and a read-modify-write writes its bank from there.
+  // Only one operation other than fetch enters the pipe per cycle.
   reg              s1_v_q;
-  reg              s1_scrub_q;
-  reg              s1_we_q;
-  reg              s1_part_q;
+  reg  [      2:0] s1_op_q;
   reg  [AddrW-1:0] s1_addr_q;
-  reg  [WordW-1:0] s1_wdata_q;
-  reg  [      7:0] s1_wstrb_q;
+  reg  [CodeW-1:0] s1_data_q;  // DMA strobes and data, or the injection mask
   reg              s2_v_q;
-  reg              s2_scrub_q;
-  reg              s2_we_q;
-  reg              s2_part_q;
+  reg  [      2:0] s2_op_q;
   reg  [AddrW-1:0] s2_addr_q;
-  reg  [WordW-1:0] s2_wdata_q;
-  reg  [      7:0] s2_wstrb_q;
+  reg  [CodeW-1:0] s2_data_q;
   reg  [CodeW-1:0] s2_code_q;
 
-  wire [      1:0] hold;
-  wire [      1:0] rmw_write;
+  wire s1_holds = s1_v_q && (s1_op_q >= OpDmaMerge) && (s1_op_q != OpScrub);
+  wire s2_holds = s2_v_q && (s2_op_q >= OpDmaMerge) && (s2_op_q != OpScrub);
+  wire [1:0] hold;
+  wire [1:0] rmw_write;
+  wire s2_write;
 
-  assign hold[0] = (s1_v_q && s1_part_q && !s1_addr_q[1]) || (s2_v_q && s2_part_q && !s2_addr_q[1]);
-  assign hold[1] = (s1_v_q && s1_part_q && s1_addr_q[1]) || (s2_v_q && s2_part_q && s2_addr_q[1]);
-  assign rmw_write[0] = s2_v_q && s2_part_q && !s2_addr_q[1];
-  assign rmw_write[1] = s2_v_q && s2_part_q && s2_addr_q[1];
+  assign hold[0] = (s1_holds && !s1_addr_q[1]) || (s2_holds && !s2_addr_q[1]);
+  assign hold[1] = (s1_holds && s1_addr_q[1]) || (s2_holds && s2_addr_q[1]);
+  assign rmw_write = {2{s2_write}} & {s2_addr_q[1], !s2_addr_q[1]};
 
   // MERGE AND RE-ENCODE
   wire [ WordW-1:0] read_data;
@@ -103,6 +136,8 @@ module ldsp_ptcm (
   wire [ WordW-1:0] merge_data;
   wire [CheckW-1:0] merge_check;
   wire [CheckW-1:0] dma_check;
+  wire [ WordW-1:0] s2_wdata = s2_data_q[WordW-1:0];
+  wire [       7:0] s2_wstrb = s2_data_q[CodeW-1:WordW];
 
   ldsp_secded_dec #(
       .K(WordW)
@@ -116,11 +151,12 @@ module ldsp_ptcm (
       .check_o(read_check_unused)
   );
 
+  // A repair carries no strobes, so it writes the corrected word.
   genvar byte_index;
   generate
     for (byte_index = 0; byte_index < 8; byte_index = byte_index + 1) begin : g_merge
-      assign merge_data[8*byte_index+:8] = s2_wstrb_q[byte_index] ?
-          s2_wdata_q[8*byte_index+:8] : read_data[8*byte_index+:8];
+      assign merge_data[8*byte_index+:8] = (s2_op_q == OpDmaMerge && s2_wstrb[byte_index]) ?
+          s2_wdata[8*byte_index+:8] : read_data[8*byte_index+:8];
     end
   endgenerate
 
@@ -140,34 +176,118 @@ module ldsp_ptcm (
       .check_o (dma_check)
   );
 
+  // A repair writes only when its own read is correctable. An injection
+  // writes the raw word with the masked bits flipped.
+  wire s2_inject = (s2_op_q == OpInject);
+
+  assign s2_write = s2_v_q && ((s2_op_q == OpDmaMerge) || s2_inject ||
+      ((s2_op_q == OpRepair) && read_ce));
+
+  wire [CodeW-1:0] s2_write_code = s2_inject ? (s2_code_q ^ s2_data_q) : {merge_check, merge_data};
+
+  // REPAIR CLIENTS
+  // Correctable words found by DMA reads and scrub reads queue here. A queue
+  // takes no new read of its own client while it holds an entry, so the two
+  // reads still in the pipe always fit.
+  wire                   s2_dma_read = s2_v_q && (s2_op_q == OpDma);
+  wire                   s2_scrub = s2_v_q && (s2_op_q == OpScrub);
+  wire                   rewrite_empty;
+  wire                   fix_empty;
+  wire [      AddrW-1:0] rewrite_addr;
+  wire [      AddrW-1:0] fix_addr;
+  wire                   rewrite_pop;
+  wire                   fix_pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                   rewrite_full;
+  wire                   fix_full;
+  wire [QueueCountW-1:0] rewrite_count;
+  wire [QueueCountW-1:0] fix_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ldsp_fifo #(
+      .WIDTH(AddrW),
+      .DEPTH(QueueDepth)
+  ) u_rewrite (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .push_i (s2_dma_read && read_ce),
+      .data_i (s2_addr_q),
+      .pop_i  (rewrite_pop),
+      .data_o (rewrite_addr),
+      .empty_o(rewrite_empty),
+      .full_o (rewrite_full),
+      .count_o(rewrite_count)
+  );
+
+  ldsp_fifo #(
+      .WIDTH(AddrW),
+      .DEPTH(QueueDepth)
+  ) u_fix (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .push_i (s2_scrub && read_ce),
+      .data_i (s2_addr_q),
+      .pop_i  (fix_pop),
+      .data_o (fix_addr),
+      .empty_o(fix_empty),
+      .full_o (fix_full),
+      .count_o(fix_count)
+  );
+
+  wire rep_req = rp_pt_req || !rewrite_empty || !fix_empty;
+  wire [AddrW-1:0] rep_addr = rp_pt_req ? rp_pt_addr : (!rewrite_empty ? rewrite_addr : fix_addr);
+
   // BANK ARBITRATION
-  // Order per bank: held read-modify-write, repair, DMA lost twice, redirect,
-  // DMA lost once, sequential fetch, DMA, scrub. A redirect needs both banks.
-  wire [1:0] rep_hit = {rep_pt_req && rep_pt_addr[1], rep_pt_req && !rep_pt_addr[1]};
-  wire [1:0] dma_hit = {axi_pt_req && axi_pt_addr[1], axi_pt_req && !axi_pt_addr[1]};
+  // Order per bank: held read-modify-write, replay redirect, repair,
+  // injection, redirect refused three times, DMA lost twice, redirect, DMA
+  // lost once, sequential fetch, DMA, scrub. A two-line read needs both
+  // banks and keeps lower ranks off both while it waits. From cm_replay until
+  // the replay's lines are read, only that read and a held write use the
+  // banks, so the replay never waits behind a new read-modify-write.
+  wire replay_block = cm_replay || replay_req;
+  wire [1:0] rep_hit = {2{rep_req && !replay_block}} & {rep_addr[1], !rep_addr[1]};
+  wire [1:0] inj_hit = {2{ij_pt_req && !replay_block}} & {ij_pt_addr[1], !ij_pt_addr[1]};
+  wire dma_ok = axi_pt_req && !replay_block && (axi_pt_we || rewrite_empty);
+  wire [1:0] dma_hit = {2{dma_ok}} & {axi_pt_addr[1], !axi_pt_addr[1]};
   wire [1:0] seq_hit = {2{fe_req_f1 && !fe_redirect_f1}} & {fe_line_f1[0], !fe_line_f1[0]};
-  wire [1:0] scr_hit = {scr_pt_req && scr_pt_addr[1], scr_pt_req && !scr_pt_addr[1]};
-  wire [1:0] top_busy = hold | rep_hit | (dma_hit & {2{dma_old}});
-  wire redirect_req = fe_req_f1 && fe_redirect_f1;
-  wire redirect_gnt = redirect_req && (top_busy == 2'b00);
+  wire scr_ok = scr_pt_req && !replay_block && fix_empty && !axi_pt_req && !fe_req_f1;
+  wire [1:0] scr_hit = {2{scr_ok}} & {scr_pt_addr[1], !scr_pt_addr[1]};
 
   wire [1:0] rep_gnt = rep_hit & ~hold;
-  wire [1:0] dma_gnt = dma_hit & ~hold & ~rep_hit &
-      ({2{dma_old}} | ({2{!redirect_req}} & ({2{dma_aged}} | ~seq_hit)));
-  wire [1:0] seq_gnt = seq_hit & ~top_busy & ~(dma_hit &{2{dma_aged}});
-  wire [1:0] scr_gnt = scr_hit & ~hold & ~rep_hit & {2{!axi_pt_req && !fe_req_f1}};
+  wire [1:0] inj_gnt = inj_hit & ~hold & ~rep_hit & {2{rep_gnt == 2'b00}};
+  wire [1:0] slow_busy = {2{(rep_gnt | inj_gnt) != 2'b00}};
 
-  assign pt_gnt_f1  = redirect_gnt || (seq_gnt != 2'b00);
+  // Claims by the ranks above each fetch and DMA class
+  wire [1:0] top_claim = hold | rep_hit | inj_hit;
+  wire [1:0] old_claim = top_claim | (dma_hit & {2{dma_old}});
+  wire [1:0] aged_claim = old_claim | (dma_hit & {2{dma_aged}});
+
+  wire replay_gnt = replay_req && (hold == 2'b00);
+  wire aged_gnt = aged_req && (top_claim == 2'b00);
+  wire plain_gnt = plain_req && (old_claim == 2'b00);
+  wire pair_gnt = replay_gnt || aged_gnt || plain_gnt;
+
+  wire [1:0] dma_gnt = dma_hit & ~top_claim & ~slow_busy & ({2{dma_old && !aged_req}} |
+      ({2{!pair_req}} & ({2{dma_aged}} | ~seq_hit)));
+  wire [1:0] seq_gnt = seq_hit & ~aged_claim;
+  wire [1:0] scr_gnt = scr_hit & ~top_claim & ~slow_busy;
+
+  assign pt_gnt_f1  = pair_gnt || (seq_gnt != 2'b00);
   assign pt_dma_gnt = (dma_gnt != 2'b00);
-  assign pt_rep_gnt = (rep_gnt != 2'b00);
   assign pt_scr_gnt = (scr_gnt != 2'b00);
+  assign pt_ij_gnt  = (inj_gnt != 2'b00);
+
+  wire rep_any = (rep_gnt != 2'b00);
+
+  assign pt_rp_gnt   = rep_any && rp_pt_req;
+  assign rewrite_pop = rep_any && !rp_pt_req && !rewrite_empty;
+  assign fix_pop     = rep_any && !rp_pt_req && rewrite_empty;
 
   // BANK ADDRESSES
   // The even bank reads line + 1 when a redirect starts on an odd line.
   wire [RowW-1:0] fetch_row_even = fe_line_f1[10:1] + {9'd0, fe_line_f1[0]};
   wire [RowW-1:0] fetch_row_odd = fe_line_f1[10:1];
   wire [2*RowW-1:0] fetch_row = {fetch_row_odd, fetch_row_even};
-  wire dma_read = !axi_pt_we || dma_part;
 
   wire [4*CodeW-1:0] bank_rdata;
   reg line_swap_f2;
@@ -175,41 +295,30 @@ module ldsp_ptcm (
   genvar bank;
   generate
     for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
-      reg [RowW-1:0] early_row;
-      reg [RowW-1:0] late_row;
+      reg [RowW-1:0] other_row;
       reg write_word;
       reg [WordW-1:0] write_data;
       reg [CheckW-1:0] write_check;
 
-      // Requesters that outrank a redirect are resolved from state and the
-      // DMA age, so sc_redirect_r only steers the last mux.
-      wire early = rmw_write[bank] || rep_hit[bank] || (dma_hit[bank] && dma_old);
-      wire [RowW-1:0] row = early ? early_row :
-          (fe_redirect_f1 ? fetch_row[RowW*bank+:RowW] : late_row);
+      // Every requester other than fetch is resolved before the fetch grant,
+      // so the late redirect only steers the last mux.
+      wire fetch_owns = pair_gnt || seq_gnt[bank];
+      wire [RowW-1:0] row = fetch_owns ? fetch_row[RowW*bank+:RowW] : other_row;
 
       always @(*) begin
-        if (rmw_write[bank]) early_row = s2_addr_q[AddrW-1:2];
-        else if (rep_hit[bank]) early_row = rep_pt_addr[AddrW-1:2];
-        else early_row = axi_pt_addr[AddrW-1:2];
-      end
-
-      always @(*) begin
-        if (dma_hit[bank] && dma_aged) late_row = axi_pt_addr[AddrW-1:2];
-        else if (seq_hit[bank]) late_row = fetch_row[RowW*bank+:RowW];
-        else if (dma_hit[bank]) late_row = axi_pt_addr[AddrW-1:2];
-        else late_row = scr_pt_addr[AddrW-1:2];
+        if (rmw_write[bank]) other_row = s2_addr_q[AddrW-1:2];
+        else if (rep_hit[bank]) other_row = rep_addr[AddrW-1:2];
+        else if (inj_hit[bank]) other_row = ij_pt_addr[AddrW-1:2];
+        else if (dma_hit[bank]) other_row = axi_pt_addr[AddrW-1:2];
+        else other_row = scr_pt_addr[AddrW-1:2];
       end
 
       // WRITE SOURCE
       always @(*) begin
         if (rmw_write[bank]) begin
           write_word  = s2_addr_q[0];
-          write_data  = merge_data;
-          write_check = merge_check;
-        end else if (rep_hit[bank]) begin
-          write_word  = rep_pt_addr[0];
-          write_data  = rep_pt_code[WordW-1:0];
-          write_check = rep_pt_code[CodeW-1:WordW];
+          write_data  = s2_write_code[WordW-1:0];
+          write_check = s2_write_code[CodeW-1:WordW];
         end else begin
           write_word  = axi_pt_addr[0];
           write_data  = axi_pt_wdata;
@@ -217,8 +326,9 @@ module ldsp_ptcm (
         end
       end
 
-      wire read = redirect_gnt || seq_gnt[bank] || (dma_gnt[bank] && dma_read) || scr_gnt[bank];
-      wire write = rmw_write[bank] || rep_gnt[bank] || (dma_gnt[bank] && !dma_read);
+      wire read = fetch_owns || rep_gnt[bank] || inj_gnt[bank] || (dma_gnt[bank] && dma_read) ||
+          scr_gnt[bank];
+      wire write = rmw_write[bank] || (dma_gnt[bank] && !dma_read);
       wire [WordW-1:0] word0_rdata;
       wire [WordW-1:0] word1_rdata;
       wire [2*CheckW-1:0] check_rdata;
@@ -281,63 +391,77 @@ module ldsp_ptcm (
   assign pt_line1_f2 = line_swap_f2 ? even_line : odd_line;
 
   // RESPONSE PIPE REGISTERS
-  wire dma_any = pt_dma_gnt || pt_scr_gnt;
+  wire slow_gnt = pt_dma_gnt || pt_scr_gnt || rep_any || pt_ij_gnt;
+  reg [2:0] gnt_op;
+  reg [AddrW-1:0] gnt_addr;
+  reg [CodeW-1:0] gnt_data;
+
+  always @(*) begin
+    if (rep_any) begin
+      gnt_op   = OpRepair;
+      gnt_addr = rep_addr;
+      gnt_data = {CodeW{1'b0}};
+    end else if (pt_ij_gnt) begin
+      gnt_op   = OpInject;
+      gnt_addr = ij_pt_addr;
+      gnt_data = ij_pt_mask;
+    end else if (pt_dma_gnt) begin
+      gnt_op   = !axi_pt_we ? OpDma : (dma_part ? OpDmaMerge : OpDmaWrite);
+      gnt_addr = axi_pt_addr;
+      gnt_data = {axi_pt_wstrb, axi_pt_wdata};
+    end else begin
+      gnt_op   = OpScrub;
+      gnt_addr = scr_pt_addr;
+      gnt_data = {CodeW{1'b0}};
+    end
+  end
+
   wire [2*CodeW-1:0] s1_line = s1_addr_q[1] ? odd_line : even_line;
   wire [CodeW-1:0] s1_code = s1_addr_q[0] ? s1_line[2*CodeW-1:CodeW] : s1_line[CodeW-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_v_q <= 1'b0;
-      s1_scrub_q <= 1'b0;
-      s1_we_q <= 1'b0;
-      s1_part_q <= 1'b0;
-      s2_v_q <= 1'b0;
-      s2_scrub_q <= 1'b0;
-      s2_we_q <= 1'b0;
-      s2_part_q <= 1'b0;
+      s1_v_q  <= 1'b0;
+      s1_op_q <= OpDma;
+      s2_v_q  <= 1'b0;
+      s2_op_q <= OpDma;
     end else begin
-      s1_v_q <= dma_any;
-      s1_scrub_q <= pt_scr_gnt;
-      s1_we_q <= pt_dma_gnt && axi_pt_we;
-      s1_part_q <= pt_dma_gnt && dma_part;
-      s2_v_q <= s1_v_q;
-      s2_scrub_q <= s1_scrub_q;
-      s2_we_q <= s1_we_q;
-      s2_part_q <= s1_part_q;
+      s1_v_q  <= slow_gnt;
+      s1_op_q <= gnt_op;
+      s2_v_q  <= s1_v_q;
+      s2_op_q <= s1_op_q;
     end
   end
 
   // Stage 1 data loads every cycle and is qualified by s1_v_q, which keeps
-  // the grant off a wide enable. A scrub read is granted only without a DMA
-  // request, so the request picks the address.
+  // the grant off the wide enables.
   always @(posedge clk) begin
-    s1_addr_q  <= axi_pt_req ? axi_pt_addr : scr_pt_addr;
-    s1_wdata_q <= axi_pt_wdata;
-    s1_wstrb_q <= axi_pt_wstrb;
+    s1_addr_q <= gnt_addr;
+    s1_data_q <= gnt_data;
     if (s1_v_q) begin
-      s2_addr_q  <= s1_addr_q;
-      s2_wdata_q <= s1_wdata_q;
-      s2_wstrb_q <= s1_wstrb_q;
-      s2_code_q  <= s1_code;
+      s2_addr_q <= s1_addr_q;
+      s2_data_q <= s1_data_q;
+      s2_code_q <= s1_code;
     end
   end
 
   // RESPONSES
-  wire s2_read = s2_v_q && (!s2_we_q || s2_part_q);
+  wire s2_dma = s2_v_q && (s2_op_q <= OpDmaMerge);
+  wire s2_read = s2_v_q && (s2_op_q != OpDmaWrite);
 
-  assign pt_dma_rsp = s2_v_q && !s2_scrub_q;
+  assign pt_dma_rsp = s2_dma;
   assign pt_dma_rdata = read_data;
-  assign pt_dma_ce = s2_read && !s2_scrub_q && read_ce;
-  assign pt_dma_ue = s2_read && !s2_scrub_q && read_ue;
+  assign pt_dma_ce = s2_dma && s2_read && read_ce;
+  assign pt_dma_ue = s2_dma && s2_read && read_ue;
   assign pt_dma_syn = s2_read ? read_syn : {CheckW{1'b0}};
 
-  assign pt_poison_ev = (rmw_write != 2'b00) && read_ue;
+  assign pt_poison_ev = s2_v_q && (s2_op_q == OpDmaMerge) && read_ue;
   assign pt_poison_addr = {s2_addr_q, 3'b000};
   assign pt_poison_syn = read_syn;
 
-  assign pt_scr_rsp = s2_v_q && s2_scrub_q;
-  assign pt_scr_ce = pt_scr_rsp && read_ce;
-  assign pt_scr_ue = pt_scr_rsp && read_ue;
+  assign pt_scr_rsp = s2_scrub;
+  assign pt_scr_ce = s2_scrub && read_ce;
+  assign pt_scr_ue = s2_scrub && read_ue;
   assign pt_scr_syn = read_syn;
 
 endmodule

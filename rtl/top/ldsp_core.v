@@ -412,10 +412,26 @@ module ldsp_core #(
   wire          pt_poison_ev;
   wire [  14:0] pt_poison_addr;
   wire [   7:0] pt_poison_syn;
+  wire          fe_replay_f1;
 
-  // Repair and scrubber requesters are not built, so their ports are idle.
+  // Replay, repair, scrubber and injection are not built, so their ports are
+  // tied off here.
+  wire          cm_replay = 1'b0;
+  wire [   3:0] cm_rep_array = 4'd0;
+  wire [  31:0] cm_rep_addr = 32'd0;
+  wire          rp_pt_req = 1'b0;
+  wire [  11:0] rp_pt_addr = 12'd0;
+  wire          ij_pt_req = 1'b0;
+  wire [  11:0] ij_pt_addr = 12'd0;
+  wire [  71:0] ij_pt_mask = 72'd0;
+  wire          ij_fbuf_fire = 1'b0;
+  wire [  15:0] ij_index = 16'd0;
+  wire [  71:0] ij_mask = 72'd0;
+  wire          scr_pt_req = 1'b0;
+  wire [  11:0] scr_pt_addr = 12'd0;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire          pt_rep_gnt;
+  wire          pt_rp_gnt;
+  wire          pt_ij_gnt;
   wire          pt_scr_gnt;
   wire          pt_scr_rsp;
   wire          pt_scr_ce;
@@ -428,10 +444,12 @@ module ldsp_core #(
       .rst_n         (rst_n),
       .fe_req_f1     (fe_req_f1),
       .fe_redirect_f1(fe_redirect_f1),
+      .fe_replay_f1  (fe_replay_f1),
       .fe_line_f1    (fe_line_f1),
       .pt_gnt_f1     (pt_gnt_f1),
       .pt_line0_f2   (pt_line0_f2),
       .pt_line1_f2   (pt_line1_f2),
+      .cm_replay     (cm_replay),
       .axi_pt_req    (axi_pt_req),
       .axi_pt_we     (axi_pt_we),
       .axi_pt_addr   (axi_pt_addr),
@@ -446,12 +464,15 @@ module ldsp_core #(
       .pt_poison_ev  (pt_poison_ev),
       .pt_poison_addr(pt_poison_addr),
       .pt_poison_syn (pt_poison_syn),
-      .rep_pt_req    (1'b0),
-      .rep_pt_addr   (12'd0),
-      .rep_pt_code   (72'd0),
-      .pt_rep_gnt    (pt_rep_gnt),
-      .scr_pt_req    (1'b0),
-      .scr_pt_addr   (12'd0),
+      .rp_pt_req     (rp_pt_req),
+      .rp_pt_addr    (rp_pt_addr),
+      .pt_rp_gnt     (pt_rp_gnt),
+      .ij_pt_req     (ij_pt_req),
+      .ij_pt_addr    (ij_pt_addr),
+      .ij_pt_mask    (ij_pt_mask),
+      .pt_ij_gnt     (pt_ij_gnt),
+      .scr_pt_req    (scr_pt_req),
+      .scr_pt_addr   (scr_pt_addr),
       .pt_scr_gnt    (pt_scr_gnt),
       .pt_scr_rsp    (pt_scr_rsp),
       .pt_scr_ce     (pt_scr_ce),
@@ -464,6 +485,7 @@ module ldsp_core #(
       .rst_n         (rst_n),
       .fe_req_f1     (fe_req_f1),
       .fe_redirect_f1(fe_redirect_f1),
+      .fe_replay_f1  (fe_replay_f1),
       .fe_line_f1    (fe_line_f1),
       .pt_gnt_f1     (pt_gnt_f1),
       .pt_line0_f2   (pt_line0_f2),
@@ -497,7 +519,13 @@ module ldsp_core #(
       .cm_ls1        (cm_ls1),
       .cm_le1        (cm_le1),
       .cm_lc1        (cm_lc1),
-      .cm_fetch_en   (cm_fetch_en)
+      .cm_fetch_en   (cm_fetch_en),
+      .cm_replay     (cm_replay),
+      .cm_rep_array  (cm_rep_array),
+      .cm_rep_addr   (cm_rep_addr),
+      .ij_fbuf_fire  (ij_fbuf_fire),
+      .ij_index      (ij_index),
+      .ij_mask       (ij_mask)
   );
 
   // DECODE AND ISSUE

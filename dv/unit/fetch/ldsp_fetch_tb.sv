@@ -66,7 +66,22 @@ module ldsp_fetch_tb;
   logic pt_poison_ev;
   logic [14:0] pt_poison_addr;
   logic [7:0] pt_poison_syn;
-  logic pt_rep_gnt;
+  logic fe_replay_f1;
+  logic cm_replay = 1'b0;
+  logic [3:0] cm_rep_array = '0;
+  logic [31:0] cm_rep_addr = '0;
+  logic ij_fbuf_fire = 1'b0;
+  logic [15:0] ij_index = '0;
+  logic [71:0] ij_mask = '0;
+  logic rp_pt_req = 1'b0;
+  logic [11:0] rp_pt_addr = '0;
+  logic pt_rp_gnt;
+  logic ij_pt_req = 1'b0;
+  logic [11:0] ij_pt_addr = '0;
+  logic [71:0] ij_pt_mask = '0;
+  logic pt_ij_gnt;
+  logic scr_pt_req = 1'b0;
+  logic [11:0] scr_pt_addr = '0;
   logic pt_scr_gnt;
   logic pt_scr_rsp;
   logic pt_scr_ce;
@@ -106,8 +121,15 @@ module ldsp_fetch_tb;
       .cm_le1        (cm_le1),
       .cm_lc1        (cm_lc1),
       .cm_fetch_en   (cm_fetch_en),
+      .cm_replay     (cm_replay),
+      .cm_rep_array  (cm_rep_array),
+      .cm_rep_addr   (cm_rep_addr),
+      .ij_fbuf_fire  (ij_fbuf_fire),
+      .ij_index      (ij_index),
+      .ij_mask       (ij_mask),
       .fe_req_f1     (fe_req_f1),
       .fe_redirect_f1(fe_redirect_f1),
+      .fe_replay_f1  (fe_replay_f1),
       .fe_line_f1    (fe_line_f1),
       .pt_gnt_f1     (pt_gnt_f1),
       .pt_line0_f2   (pt_line0_f2),
@@ -119,10 +141,12 @@ module ldsp_fetch_tb;
       .rst_n         (rst_n),
       .fe_req_f1     (fe_req_f1),
       .fe_redirect_f1(fe_redirect_f1),
+      .fe_replay_f1  (fe_replay_f1),
       .fe_line_f1    (fe_line_f1),
       .pt_gnt_f1     (pt_gnt_f1),
       .pt_line0_f2   (pt_line0_f2),
       .pt_line1_f2   (pt_line1_f2),
+      .cm_replay     (cm_replay),
       .axi_pt_req    (axi_pt_req),
       .axi_pt_we     (axi_pt_we),
       .axi_pt_addr   (axi_pt_addr),
@@ -137,12 +161,15 @@ module ldsp_fetch_tb;
       .pt_poison_ev  (pt_poison_ev),
       .pt_poison_addr(pt_poison_addr),
       .pt_poison_syn (pt_poison_syn),
-      .rep_pt_req    (1'b0),
-      .rep_pt_addr   (12'd0),
-      .rep_pt_code   (72'd0),
-      .pt_rep_gnt    (pt_rep_gnt),
-      .scr_pt_req    (1'b0),
-      .scr_pt_addr   (12'd0),
+      .rp_pt_req     (rp_pt_req),
+      .rp_pt_addr    (rp_pt_addr),
+      .pt_rp_gnt     (pt_rp_gnt),
+      .ij_pt_req     (ij_pt_req),
+      .ij_pt_addr    (ij_pt_addr),
+      .ij_pt_mask    (ij_pt_mask),
+      .pt_ij_gnt     (pt_ij_gnt),
+      .scr_pt_req    (scr_pt_req),
+      .scr_pt_addr   (scr_pt_addr),
       .pt_scr_gnt    (pt_scr_gnt),
       .pt_scr_rsp    (pt_scr_rsp),
       .pt_scr_ce     (pt_scr_ce),
@@ -489,7 +516,7 @@ module ldsp_fetch_tb;
     bit write;
     bit partial;
     logic [63:0] expect_data;
-    int expect_error;  // 0 clean, 1 correctable, 2 uncorrectable
+    int expect_error;  // 0 clean, 1 correctable, 2 and 3 uncorrectable, 4 rewrite pending
   } dma_beat_t;
   dma_beat_t dma_queue[$];
   int flipped[int];  // scratch word -> planted flips
@@ -538,7 +565,7 @@ module ldsp_fetch_tb;
           for (int index = 0; index < 8; index++) begin
             if (axi_pt_wstrb[index]) scratch[axi_pt_addr][8*index+:8] = axi_pt_wdata[8*index+:8];
           end
-          if (!beat.partial || planted == 1) flipped.delete(int'(axi_pt_addr));
+          if (!beat.partial || planted == 1 || planted == 4) flipped.delete(int'(axi_pt_addr));
           if (beat.partial && planted == 2) flipped[int'(axi_pt_addr)] = 3;
         end
         dma_queue.push_back(beat);
@@ -563,9 +590,21 @@ module ldsp_fetch_tb;
           end else begin
             dma_writes++;
           end
-          if (pt_dma_ce != (beat.expect_error == 1)) fail($sformatf("DMA word %0d ce %b", beat.word, pt_dma_ce));
-          if (pt_dma_ue != (beat.expect_error >= 2)) fail($sformatf("DMA word %0d ue %b", beat.word, pt_dma_ue));
-          if (pt_poison_ev != (beat.partial && beat.expect_error >= 2)) fail($sformatf("DMA word %0d poison event %b", beat.word, pt_poison_ev));
+          // A correctable read queues a rewrite of the word, so until a later
+          // read finds it clean either answer is right.
+          if (beat.expect_error == 4) begin
+            if (pt_dma_ue) fail($sformatf("DMA word %0d ue after a correctable read", beat.word));
+            if (!beat.write && !pt_dma_ce && flipped.exists(beat.word) && flipped[beat.word] == 4) begin
+              flipped.delete(beat.word);
+            end
+          end else begin
+            if (pt_dma_ce != (beat.expect_error == 1)) fail($sformatf("DMA word %0d ce %b", beat.word, pt_dma_ce));
+            if (pt_dma_ue != (beat.expect_error >= 2 && beat.expect_error != 4)) fail($sformatf("DMA word %0d ue %b", beat.word, pt_dma_ue));
+            if (!beat.write && beat.expect_error == 1 && flipped.exists(beat.word) && flipped[beat.word] == 1) begin
+              flipped[beat.word] = 4;
+            end
+          end
+          if (pt_poison_ev != (beat.partial && beat.expect_error >= 2 && beat.expect_error != 4)) fail($sformatf("DMA word %0d poison event %b", beat.word, pt_poison_ev));
           if (pt_poison_ev) begin
             dma_poisons++;
             if (pt_poison_addr != 15'(beat.word * 8)) fail("poison address");

@@ -6,7 +6,7 @@ mkdir -p "$build"
 cd "$root" || exit 1
 if ! verilator --binary --timing --timescale 1ns/1ps --assert -Wno-fatal -Wno-lint -Wno-style -O2 -j 2 \
     --top-module ldsp_fetch_tb -Irtl/include -Idv/models \
-    rtl/common/ldsp_secded_enc.v rtl/common/ldsp_secded_dec.v rtl/common/ldsp_sram_1p.v \
+    rtl/common/ldsp_secded_enc.v rtl/common/ldsp_secded_dec.v rtl/common/ldsp_sram_1p.v rtl/common/ldsp_fifo.v \
     dv/models/RM_IHPSG13_1P_1024x64_c2_bm_bist.v dv/models/RM_IHPSG13_1P_1024x16_c2_bm_bist.v \
     rtl/front/ldsp_ptcm.v rtl/front/ldsp_fetch.v rtl/front/ldsp_fetch_buf.v \
     rtl/front/ldsp_align.v rtl/front/ldsp_loop_ctl.v rtl/front/ldsp_loop_pred.v \
