@@ -26,7 +26,8 @@ module ldsp_fetch_sva (
     input logic         cm_replay,
     input logic         cm_squash,
     input logic         armed_q,
-    input logic         keep_named
+    input logic         keep_named,
+    input logic         ij_fbuf_fire
 );
 
   // BUFFER BOUNDS
@@ -68,8 +69,9 @@ module ldsp_fetch_sva (
   a_take_valid :
   assert property (@(posedge clk) disable iff (!rst_n) dec_take_d |-> fe_v_d);
 
-  // A bundle that is not taken stays put unless fetch is redirected. The
-  // syllables past its end may change as the next line arrives.
+  // A bundle that is not taken stays put unless fetch is redirected or a
+  // buffer injection flips it. The syllables past its end may change as the
+  // next line arrives.
   logic [127:0] bundle_syl;
 
   always_comb begin
@@ -80,7 +82,7 @@ module ldsp_fetch_sva (
 
   a_held_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fe_v_d && !dec_take_d && !flush |=>
+    fe_v_d && !dec_take_d && !flush && !ij_fbuf_fire |=>
       fe_v_d && $stable(fe_pc_d) && $stable(bundle_syl) && $stable(fe_len_d)
       && $stable(fe_next_pc_d));
 
@@ -130,5 +132,6 @@ bind ldsp_fetch ldsp_fetch_sva u_fetch_sva (
     .cm_replay     (cm_replay),
     .cm_squash     (cm_squash),
     .armed_q       (armed_q),
-    .keep_named    (keep_named)
+    .keep_named    (keep_named),
+    .ij_fbuf_fire  (ij_fbuf_fire)
 );

@@ -15,6 +15,7 @@ module ldsp_ptcm_sva (
     input logic [1:0] scr_gnt,
     input logic [1:0] rmw_write,
     input logic [1:0] hold,
+    input logic [1:0] write_hold,
     input logic       s1_holds,
     input logic       s2_v_q,
     input logic [2:0] s2_op_q,
@@ -42,7 +43,7 @@ module ldsp_ptcm_sva (
   localparam logic [2:0] OpRepair = 3'd4;
   localparam logic [2:0] OpInject = 3'd5;
   localparam int DmaBound = 16;
-  localparam int RedirectBound = 5;
+  localparam int RedirectBound = 2;
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
     logic [6:0] users;
@@ -62,17 +63,20 @@ module ldsp_ptcm_sva (
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(users));
 
     // READ-MODIFY-WRITE HOLD
-    // The bank is idle in the cycle after the read, and in the cycle after
-    // that only the read-modify-write may write it.
+    // In the cycle after the read only fetch may read the bank, and in the
+    // cycle after that only the read-modify-write may write it.
     a_rmw_idle :
     assert property (@(posedge clk) disable iff (!rst_n)
       dma_gnt[bank] && dma_part || rep_gnt[bank] || inj_gnt[bank] |=>
-        (users == 7'd0) ##1 ((users & 7'b1111110) == 7'd0));
+        ((users & 7'b0011111) == 7'd0) ##1 ((users & 7'b1111110) == 7'd0));
 
     a_hold_blocks :
     assert property (@(posedge clk) disable iff (!rst_n)
-      hold[bank] |-> !pair_gnt && !seq_gnt[bank] && !dma_gnt[bank] && !rep_gnt[bank]
-                     && !inj_gnt[bank] && !scr_gnt[bank]);
+      hold[bank] |-> !dma_gnt[bank] && !rep_gnt[bank] && !inj_gnt[bank] && !scr_gnt[bank]);
+
+    a_write_blocks_fetch :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      write_hold[bank] |-> !pair_gnt && !seq_gnt[bank]);
   end
 
   // ONE OPERATION BESIDES FETCH PER CYCLE
@@ -180,9 +184,9 @@ module ldsp_ptcm_sva (
   assert property (@(posedge clk) disable iff (!rst_n) fix_push |-> !fix_full);
 
   // WAIT BOUNDS
-  // A DMA beat is granted within 16 cycles. A redirect is granted within
-  // five refused cycles of a stream of DMA beats, counted from the last
-  // repair, injection or replay, which rank above it.
+  // A DMA beat is granted within 16 cycles. DMA beats alone refuse a
+  // redirect for two cycles at most, counted from the last repair,
+  // injection or replay, which rank above it.
   int dma_wait;
   int redirect_wait;
 
@@ -224,6 +228,7 @@ bind ldsp_ptcm ldsp_ptcm_sva u_ptcm_sva (
     .scr_gnt       (scr_gnt),
     .rmw_write     (rmw_write),
     .hold          (hold),
+    .write_hold    (write_hold),
     .s1_holds      (s1_holds),
     .s2_v_q        (s2_v_q),
     .s2_op_q       (s2_op_q),

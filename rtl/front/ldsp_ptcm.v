@@ -241,7 +241,8 @@ module ldsp_ptcm (
   // Order per bank: held read-modify-write, replay redirect, repair,
   // injection, redirect refused three times, DMA lost twice, redirect, DMA
   // lost once, sequential fetch, DMA, scrub. A two-line read needs both
-  // banks and keeps lower ranks off both while it waits. From cm_replay until
+  // banks and keeps DMA ranked below it off both while it waits. Only one
+  // operation other than fetch is granted per cycle. From cm_replay until
   // the replay's lines are read, only that read and a held write use the
   // banks, so the replay never waits behind a new read-modify-write.
   wire replay_block = cm_replay || replay_req;
@@ -255,22 +256,28 @@ module ldsp_ptcm (
 
   wire [1:0] rep_gnt = rep_hit & ~hold;
   wire [1:0] inj_gnt = inj_hit & ~hold & ~rep_hit & {2{rep_gnt == 2'b00}};
-  wire [1:0] slow_busy = {2{(rep_gnt | inj_gnt) != 2'b00}};
+  wire slow_busy = (rep_gnt | inj_gnt) != 2'b00;
+  wire [1:0] dma_free = dma_hit & ~hold & ~rep_hit & ~inj_hit & {2{!slow_busy}};
 
-  // Claims by the ranks above each fetch and DMA class
-  wire [1:0] top_claim = hold | rep_hit | inj_hit;
-  wire [1:0] old_claim = top_claim | (dma_hit & {2{dma_old}});
-  wire [1:0] aged_claim = old_claim | (dma_hit & {2{dma_aged}});
+  // A read-modify-write needs its bank only to read and to write. Fetch may
+  // read the bank in the cycle between, since a read cannot land between the
+  // two, so a repair or a partial DMA write costs fetch two bank cycles.
+  wire [1:0] write_hold = {2{s2_holds}} & {s2_addr_q[1], !s2_addr_q[1]};
 
-  wire replay_gnt = replay_req && (hold == 2'b00);
+  // Claims by the ranks above each fetch class
+  wire [1:0] top_claim = write_hold | rep_gnt | inj_gnt;
+  wire [1:0] old_claim = top_claim | (dma_free & {2{dma_old}});
+  wire [1:0] aged_claim = old_claim | (dma_free & {2{dma_aged}});
+
+  wire replay_gnt = replay_req && (write_hold == 2'b00);
   wire aged_gnt = aged_req && (top_claim == 2'b00);
   wire plain_gnt = plain_req && (old_claim == 2'b00);
   wire pair_gnt = replay_gnt || aged_gnt || plain_gnt;
 
-  wire [1:0] dma_gnt = dma_hit & ~top_claim & ~slow_busy & ({2{dma_old && !aged_req}} |
+  wire [1:0] dma_gnt = dma_free & ({2{dma_old && !aged_req}} |
       ({2{!pair_req}} & ({2{dma_aged}} | ~seq_hit)));
   wire [1:0] seq_gnt = seq_hit & ~aged_claim;
-  wire [1:0] scr_gnt = scr_hit & ~top_claim & ~slow_busy;
+  wire [1:0] scr_gnt = scr_hit & ~hold & ~rep_hit & ~inj_hit & {2{!slow_busy}};
 
   assign pt_gnt_f1  = pair_gnt || (seq_gnt != 2'b00);
   assign pt_dma_gnt = (dma_gnt != 2'b00);

@@ -401,6 +401,33 @@ module ldsp_fetch_tb;
   assign dec_take_d = fe_v_d && (!r_v || iss_issue_r) && !sc_redirect_r && !sc_loop_set_r &&
       !cm_squash;
 
+  // REPLAY STATE
+  localparam logic [3:0] ArrayPtcm = 4'd1;
+  localparam logic [3:0] ArrayFbuf = 4'd2;
+
+  bit replay_mode = 1'b0;
+  bit fault_pending = 1'b0;
+  int fault_pc;
+  int fault_word;
+  logic [71:0] fault_diff;
+  int dr17_bank = -1;  // a partial DMA write on this bank is granted just before the replay
+  bit dma_at_replay = 1'b0;
+  bit repair_early = 1'b0;
+  bit replay_timing = 1'b0;
+  int replay_follow = 0;
+  longint replay_bubbles = 0;
+  longint replay_cost_max = 0;
+  longint replays_costed = 0;
+  bit replay_open = 1'b0;
+  int replay_gap = 4;
+  longint replay_cycle = 0;
+  longint replay_fetch_cycle = 0;
+  longint replays = 0;
+  longint replays_timed = 0;
+  longint repairs = 0;
+  longint dma_gnt_cycle = -1;
+  bit repair_granted = 1'b0;
+
   // ISSUE CHECK
   // Every issued bundle is compared with the model, and in timed runs the
   // distance to the previous issue must be one cycle, or three after a
@@ -447,7 +474,29 @@ module ldsp_fetch_tb;
     if (r_next != 15'(next)) fail($sformatf("pc %h successor %h, expected %h", r_pc, r_next, next));
 
     // TIMING
-    if (timed && !first_after_squash) begin
+    if (replay_timing) begin
+      if (cycle - replay_cycle != replay_gap) begin
+        fail($sformatf("replayed bundle %h issued %0d cycles after the replay, expected %0d", r_pc,
+                       cycle - replay_cycle, replay_gap));
+      end
+      replay_timing = 1'b0;
+      replays_timed++;
+      replay_follow = 12;
+      replay_bubbles = 0;
+    end else if (replay_follow > 0) begin
+      // Bundles after a replayed one may issue late while the repair and
+      // waiting DMA beats use the banks. Those cycles add to the replay cost.
+      longint gap = cycle - last_issue;
+      longint want = last_redirect ? 3 : 1;
+      replay_bubbles += gap - want;
+      replay_follow--;
+      if (replay_follow == 0) begin
+        longint cost = 8 + (replay_gap - 4) + replay_bubbles;
+        if (cost > replay_cost_max) replay_cost_max = cost;
+        replays_costed++;
+        if (cost > 12) fail($sformatf("replay of pc %h adds %0d cycles to the run", fault_pc, cost));
+      end
+    end else if (timed && !first_after_squash) begin
       longint gap = cycle - last_issue;
       longint want = last_redirect ? 3 : 1;
       if (gap != want) fail($sformatf("pc %h issued %0d cycles after the previous bundle, expected %0d", r_pc, gap, want));
@@ -478,7 +527,10 @@ module ldsp_fetch_tb;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (rst_n) begin
-      if (iss_issue_r) check_issue();
+      if (iss_issue_r) begin
+        if (replay_mode && bundle_fault()) fault_pending = 1'b1;
+        else check_issue();
+      end
       if (cm_squash) begin
         r_v <= 1'b0;
       end else if (dec_take_d) begin
@@ -524,16 +576,32 @@ module ldsp_fetch_tb;
   longint dma_writes = 0;
   longint dma_poisons = 0;
 
+  // A stream sends partial writes to one bank, each beat right after the
+  // grant of the one before.
+  int stream_bank = -1;
+
   task automatic dma_start();
     int word;
-    bit scratch_word = $urandom_range(0, 1);
+    bit scratch_word = $urandom_range(0, 1) || (stream_bank >= 0);
     if (scratch_word) word = ScratchWord + $urandom_range(0, Words - ScratchWord - 1);
     else word = (ProgramTop >> 3) + $urandom_range(0, ScratchWord - (ProgramTop >> 3) - 1);
+    if (stream_bank >= 0) word = (word & ~2) | (2 * stream_bank);
     axi_pt_addr <= 12'(word);
-    axi_pt_we <= scratch_word && $urandom_range(0, 1);
+    axi_pt_we <= scratch_word && ($urandom_range(0, 1) || (stream_bank >= 0));
     axi_pt_wdata <= {$urandom, $urandom};
-    axi_pt_wstrb <= $urandom_range(0, 1) ? 8'hff : 8'($urandom_range(1, 254));
+    axi_pt_wstrb <= ($urandom_range(0, 1) && stream_bank < 0) ? 8'hff : 8'($urandom_range(1, 254));
     axi_pt_req <= 1'b1;
+  endtask
+
+  // A directed beat, set up between clock edges.
+  task automatic dma_beat(input int word, input bit write, input logic [7:0] strobes,
+                          input logic [63:0] data);
+    while (axi_pt_req) @(negedge clk);
+    axi_pt_addr = 12'(word);
+    axi_pt_we = write;
+    axi_pt_wdata = data;
+    axi_pt_wstrb = strobes;
+    axi_pt_req = 1'b1;
   endtask
 
   int poison_word = -1;  // checked in the cycle after its write
@@ -570,6 +638,7 @@ module ldsp_fetch_tb;
         end
         dma_queue.push_back(beat);
         axi_pt_req <= 1'b0;
+        if (stream_bank >= 0) dma_start();
       end else if (!axi_pt_req && ($urandom_range(0, 99) < dma_percent)) begin
         dma_start();
       end
@@ -630,10 +699,11 @@ module ldsp_fetch_tb;
   int squashes = 0;
 
   // Without a PC the squash restarts at the model PC of the squash cycle. A
-  // new level 0 count, when given, replaces the model count there.
-  task automatic squash_to(input int restart = -1, input int new_count0 = -1);
+  // new level 0 count, when given, replaces the model count there. A replay
+  // names the logged word and its array.
+  task automatic squash_now(input int restart = -1, input int new_count0 = -1,
+                            input int rep_word = -1, input logic [3:0] rep_array = 4'd0);
     int pc;
-    @(negedge clk);
     pc = (restart < 0) ? model_pc : restart;
     squashes++;
     if (new_count0 >= 0 && model_lc[0] != 0) model_lc[0] = new_count0;
@@ -646,9 +716,19 @@ module ldsp_fetch_tb;
     cm_lc1 = model_lc[1];
     model_pc = pc;
     first_after_squash = 1'b1;
+    if (rep_word < 0) replay_follow = 0;
     cm_squash = 1'b1;
+    cm_replay = (rep_word >= 0);
+    cm_rep_array = rep_array;
+    cm_rep_addr = (rep_word >= 0) ? 32'(rep_word * 8) : 32'd0;
     @(negedge clk);
     cm_squash = 1'b0;
+    cm_replay = 1'b0;
+  endtask
+
+  task automatic squash_to(input int restart = -1, input int new_count0 = -1);
+    @(negedge clk);
+    squash_now(restart, new_count0);
   endtask
 
   // Issue stops when a run ends and stays stopped while the next image is
@@ -1032,6 +1112,424 @@ module ldsp_fetch_tb;
     repeat (10) @(negedge clk);
   endtask
 
+  // COMMIT MODEL FOR REPLAYS
+  // In replay runs a bundle that reaches R with a code word other than the
+  // one written is not checked. It stops issue and replays from its own PC
+  // with the first differing word logged, as C does. The repair request
+  // follows from the next cycle, or in some runs from the replay cycle itself.
+  function automatic logic [71:0] clean_code(input int word);
+    logic [63:0] data = word_data(word);
+    return {encode(data), data};
+  endfunction
+
+  function automatic bit bundle_fault();
+    for (int index = 0; index < int'(r_cw_n); index++) begin
+      int word = int'(r_cw_addr[12*index+:12]);
+      logic [71:0] diff = r_cw[72*index+:72] ^ clean_code(word);
+      if (diff != 0) begin
+        fault_pc = r_pc;
+        fault_word = word;
+        fault_diff = diff;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (fault_pending) begin
+        bit held = hold;
+        logic [3:0] array;
+        fault_pending = 1'b0;
+        hold = 1'b1;
+        replays++;
+        if ($countones(fault_diff) != 1) fail($sformatf("pc %h word %0d differs in %0d bits", fault_pc, fault_word, $countones(fault_diff)));
+        // The stored word tells which array the error sat in.
+        array = (peek(fault_word) == clean_code(fault_word)) ? ArrayFbuf : ArrayPtcm;
+        replay_gap = 4;
+        if (dr17_bank >= 0) begin
+          dma_beat(ScratchWord + 8 + 2 * dr17_bank, 1'b1, 8'h0f, {$urandom, $urandom});
+          dma_gnt_cycle = -1;
+          while (dma_gnt_cycle < 0) @(negedge clk);
+          replay_gap = 5;
+        end
+        if (dma_at_replay) dma_beat(ScratchWord + 4 * $urandom_range(0, 20) + $urandom_range(0, 3), 1'b1,
+                                    8'h3c, {$urandom, $urandom});
+        if (repair_early && array == ArrayPtcm) begin
+          rp_pt_req = 1'b1;
+          rp_pt_addr = 12'(fault_word);
+        end
+        squash_now(fault_pc, -1, fault_word, array);
+        if (array == ArrayPtcm) begin
+          rp_pt_req = 1'b1;
+          rp_pt_addr = 12'(fault_word);
+        end
+        replay_timing = 1'b1;
+        hold = held;
+      end
+    end
+  end
+
+  // The repair request is held until granted.
+  always @(negedge clk) begin
+    if (repair_granted) begin
+      rp_pt_req = 1'b0;
+      repair_granted = 1'b0;
+    end
+  end
+
+  // REPLAY WINDOW CHECKS
+  // From cm_replay until the replay's two-line read is granted, no DMA beat,
+  // scrub read, injection or repair is granted, and that read comes at
+  // t + 1, or t + 2 behind a read-modify-write granted at t - 1.
+  int repair_check_word = -1;
+  longint repair_check_cycle = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (pt_dma_gnt) dma_gnt_cycle = cycle;
+      if ((cm_replay || replay_open) && (pt_dma_gnt || pt_scr_gnt || pt_ij_gnt || pt_rp_gnt)) begin
+        fail($sformatf("grant to DMA %b, scrub %b, injection %b or repair %b inside the replay window",
+                       pt_dma_gnt, pt_scr_gnt, pt_ij_gnt, pt_rp_gnt));
+      end
+      if (cm_replay) begin
+        replay_cycle = cycle;
+        replay_open = 1'b1;
+      end else if (replay_open && fe_req_f1 && fe_redirect_f1 && pt_gnt_f1) begin
+        replay_open = 1'b0;
+        replay_fetch_cycle = cycle;
+        if (cycle - replay_cycle != longint'(replay_gap - 3)) begin
+          fail($sformatf("replay fetch granted %0d cycles after the replay, expected %0d",
+                         cycle - replay_cycle, replay_gap - 3));
+        end
+        if (fe_line_f1 != 11'(cm_restart_pc >> 4)) fail("replay fetch of another line");
+      end
+      if (pt_rp_gnt && rp_pt_req) begin
+        repair_granted = 1'b1;
+        repairs++;
+        repair_check_word = int'(rp_pt_addr);
+        repair_check_cycle = cycle + 3;
+      end
+      if (repair_check_word >= 0 && cycle == repair_check_cycle) begin
+        if (replay_mode && peek(repair_check_word) != clean_code(repair_check_word)) begin
+          fail($sformatf("word %0d not repaired", repair_check_word));
+        end
+        repair_check_word = -1;
+      end
+    end
+  end
+
+  task automatic flip_code(input int word, input logic [71:0] mask);
+    logic [71:0] code = peek(word) ^ mask;
+    poke(word, code[63:0], code[71:64]);
+  endtask
+
+  function automatic logic [71:0] one_bit(input int index);
+    return 72'(1) << index;
+  endfunction
+
+  // REPLAY OF A FETCHED WORD
+  // A one-bit error in either word of a bundle that crosses a line, so the
+  // replay's two-line read brings both lines. The replayed bundle issues four
+  // cycles after the replay, or five when a partial DMA write holds a bank in
+  // the replay cycle, because the corrected word kept from D replaces the
+  // stored one. Some runs put a DMA beat or the repair request in the replay
+  // cycle, which must both wait for the replay's read.
+  task automatic test_replay(input bit dr17);
+    replay_mode = 1'b1;
+    for (int trial = 0; trial < 32; trial++) begin
+      int base = next_region();
+      int pc = base;
+      int cross_pc;
+      int cross_words;
+      int word;
+      longint replays_before = replays;
+      act_every.delete();
+      act_visit.delete();
+      emit_random(pc, 5);
+      while (((pc >> 2) & 3) == 0) emit(pc, 1);
+      cross_pc = pc;
+      emit(pc, 4);
+      cross_words = (((cross_pc >> 2) & 1) + 5) / 2;
+      emit_random(pc, 12);
+      flush_image();
+      word = (cross_pc >> 3) + ((trial % 2) ? cross_words - 1 : 0);
+      flip_code(word, one_bit($urandom_range(0, 71)));
+      dma_at_replay = (trial % 3 == 1);
+      repair_early = (trial % 4 >= 2);
+      dr17_bank = dr17 ? (cross_pc >> 4) & 1 : -1;
+      start_at(base);
+      run_bundles(18);
+      if (replays - replays_before != 1) fail($sformatf("trial %0d replayed %0d times", trial, replays - replays_before));
+      if (peek(word) != clean_code(word)) fail($sformatf("word %0d still differs after the run", word));
+    end
+    dr17_bank = -1;
+    dma_at_replay = 1'b0;
+    repair_early = 1'b0;
+    replay_mode = 1'b0;
+    repeat (20) @(negedge clk);
+  endtask
+
+  // REPLAY IN A LOOP BODY
+  // The error sits in the last body bundle. With a count of 1 it is found on
+  // the final iteration, and with larger counts the body is fetched again
+  // after the replay and must come in corrected.
+  task automatic test_replay_loop();
+    replay_mode = 1'b1;
+    for (int trial = 0; trial < 36; trial++) begin
+      int base, setup_pc, loop_start, loop_end, last, word;
+      int count = 1 + trial % 3;
+      longint replays_before = replays;
+      bit ok;
+      act_every.delete();
+      act_visit.delete();
+      build_loop(trial % 2, 1 + (trial / 3) % 3, $urandom_range(0, 3), 1 + (trial / 9) % 3, count, base,
+                 setup_pc, loop_start, loop_end, ok);
+      if (!ok) continue;
+      flush_image();
+      last = loop_start;
+      while (last + 4 * bundle_length(last) != loop_end) last += 4 * bundle_length(last);
+      word = (loop_end - 4) >> 3;
+      flip_code(word, one_bit($urandom_range(0, 71)));
+      start_at(base);
+      run_bundles(4 + 4 * count + 8);
+      if (replays - replays_before != 1) fail($sformatf("loop trial %0d replayed %0d times", trial, replays - replays_before));
+    end
+    replay_mode = 1'b0;
+    repeat (20) @(negedge clk);
+  endtask
+
+  // FETCH BUFFER INJECTION
+  // With issue held and the buffer full, one bit of one buffered word is
+  // flipped. The bundle that reads it replays from the clean program TCM.
+  task automatic test_fbuf_inject();
+    int seen = 0;
+    replay_mode = 1'b1;
+    for (int index = 0; index < 8; index++) begin
+      int base = next_region() & ~15;
+      int pc = base;
+      longint replays_before = replays;
+      logic [71:0] mask = one_bit($urandom_range(0, 71));
+      act_every.delete();
+      act_visit.delete();
+      for (int count = 0; count < 24; count++) emit(pc, 2);
+      start_at(base);
+      hold = 1'b1;
+      repeat (12) @(negedge clk);
+      ij_index = 16'(index);
+      ij_mask = mask;
+      ij_fbuf_fire = 1'b1;
+      @(negedge clk);
+      ij_fbuf_fire = 1'b0;
+      hold = 1'b0;
+      run_bundles(16);
+      if (replays - replays_before > 1) fail($sformatf("injection %0d replayed %0d times", index, replays - replays_before));
+      if (replays != replays_before) begin
+        seen++;
+        if (fault_diff != mask) fail($sformatf("injection %0d flipped %h, not %h", index, fault_diff, mask));
+      end
+    end
+    // The bundle in R is taken out of the buffer already, so a flip in its
+    // words can go unseen.
+    if (seen < 6) fail($sformatf("only %0d of 8 buffer injections reached decode", seen));
+    replay_mode = 1'b0;
+  endtask
+
+  // PROGRAM TCM OPERATIONS
+  // Issue is held so that fetch leaves the banks alone. Words from OpWord up
+  // hold no program and are outside the DMA agent's range.
+  localparam int OpWord = 32'hb80;
+
+  task automatic wait_cycles(input int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic repair_word(input int word);
+    rp_pt_addr = 12'(word);
+    rp_pt_req = 1'b1;
+    while (rp_pt_req) @(negedge clk);
+    wait_cycles(3);
+  endtask
+
+  task automatic inject_word(input int word, input logic [71:0] mask);
+    longint start = cycle;
+    ij_pt_addr = 12'(word);
+    ij_pt_mask = mask;
+    ij_pt_req = 1'b1;
+    @(posedge clk);
+    while (!pt_ij_gnt) @(posedge clk);
+    @(negedge clk);
+    ij_pt_req = 1'b0;
+    if (cycle - start > 4) fail($sformatf("injection granted after %0d cycles", cycle - start));
+    wait_cycles(3);
+  endtask
+
+  bit scrub_seen;
+  bit scrub_ce;
+  bit scrub_ue;
+  longint scrub_gnt_cycle = -1;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (pt_scr_gnt) scrub_gnt_cycle = cycle;
+      if (pt_scr_rsp) begin
+        scrub_seen = 1'b1;
+        scrub_ce = pt_scr_ce;
+        scrub_ue = pt_scr_ue;
+        if (cycle - scrub_gnt_cycle != 2) fail("scrub response not two cycles after the grant");
+      end
+    end
+  end
+
+  task automatic scrub_word(input int word);
+    scrub_seen = 1'b0;
+    scr_pt_addr = 12'(word);
+    scr_pt_req = 1'b1;
+    @(posedge clk);
+    while (!pt_scr_gnt) @(posedge clk);
+    @(negedge clk);
+    scr_pt_req = 1'b0;
+    wait_cycles(6);
+    if (!scrub_seen) fail($sformatf("no scrub response for word %0d", word));
+  endtask
+
+  task automatic test_ptcm_ops();
+    int word = OpWord;
+    logic [71:0] stored;
+    logic [63:0] data;
+    hold = 1'b1;
+    wait_cycles(20);
+
+    // Repair of a correctable, a clean and an uncorrectable word
+    flip_code(word, one_bit(13));
+    repair_word(word);
+    if (peek(word) != clean_code(word)) fail("correctable word not repaired");
+    repair_word(word);
+    if (peek(word) != clean_code(word)) fail("clean word changed by a repair");
+    flip_code(word, one_bit(5) | one_bit(66));
+    stored = peek(word);
+    repair_word(word);
+    if (peek(word) != stored) fail("uncorrectable word changed by a repair");
+    poke(word, word_data(word), encode(word_data(word)));
+
+    // A repair and a DMA write on one word, in both orders
+    for (int order = 0; order < 2; order++) begin
+      word = OpWord + 4 + order;
+      data = {$urandom, $urandom};
+      flip_code(word, one_bit(40));
+      if (order == 0) begin
+        rp_pt_addr = 12'(word);
+        rp_pt_req = 1'b1;
+        dma_beat(word, 1'b1, 8'hff, data);
+      end else begin
+        dma_beat(word, 1'b1, 8'hff, data);
+        @(negedge clk);
+        rp_pt_addr = 12'(word);
+        rp_pt_req = 1'b1;
+      end
+      while (rp_pt_req || axi_pt_req) @(negedge clk);
+      wait_cycles(4);
+      if (peek(word) != {encode(data), data}) fail($sformatf("repair and DMA write order %0d lost the DMA data", order));
+      poke(word, word_data(word), encode(word_data(word)));
+      scratch[word] = word_data(word);
+    end
+
+    // A DMA read of a correctable word queues its rewrite
+    word = OpWord + 8;
+    flip_code(word, one_bit(70));
+    flipped[word] = 1;
+    dma_beat(word, 1'b0, 8'h00, 64'd0);
+    wait_cycles(10);
+    if (peek(word) != clean_code(word)) fail("DMA read did not rewrite the correctable word");
+    flipped.delete(word);
+
+    // Injection of one and two bits, then a DMA read that sees them
+    for (int bits = 1; bits <= 2; bits++) begin
+      logic [71:0] mask = (bits == 1) ? one_bit(9) : (one_bit(2) | one_bit(64));
+      word = OpWord + 12 + bits;
+      inject_word(word, mask);
+      if (peek(word) != (clean_code(word) ^ mask)) fail($sformatf("%0d-bit injection stored %h", bits, peek(word)));
+      flipped[word] = bits;
+      dma_beat(word, 1'b0, 8'h00, 64'd0);
+      wait_cycles(10);
+      if (bits == 1 && peek(word) != clean_code(word)) fail("injected correctable word not rewritten after the DMA read");
+      if (bits == 2 && peek(word) != (clean_code(word) ^ mask)) fail("injected uncorrectable word changed");
+      flipped.delete(word);
+      poke(word, word_data(word), encode(word_data(word)));
+    end
+
+    // Scrub reads of a clean, a correctable and an uncorrectable word
+    word = OpWord + 20;
+    scrub_word(word);
+    if (scrub_ce || scrub_ue) fail("scrub read of a clean word flagged");
+    flip_code(word, one_bit(31));
+    scrub_word(word);
+    if (!scrub_ce || scrub_ue) fail("scrub read of a correctable word not flagged correctable");
+    if (peek(word) != clean_code(word)) fail("scrubber fix did not rewrite the word");
+    flip_code(word, one_bit(1) | one_bit(2));
+    stored = peek(word);
+    scrub_word(word);
+    if (scrub_ce || !scrub_ue) fail("scrub read of an uncorrectable word not flagged uncorrectable");
+    wait_cycles(4);
+    if (peek(word) != stored) fail("scrubber changed an uncorrectable word");
+    poke(word, word_data(word), encode(word_data(word)));
+    hold = 1'b0;
+  endtask
+
+  // PARTIAL DMA STREAM AGAINST REDIRECTS
+  // Partial writes stream into one bank, each beat presented right after the
+  // grant of the one before, while a program takes a branch every few bundles. A
+  // redirect is refused for at most two cycles and a beat waits at most 16.
+  longint redirect_refused = 0;
+  longint redirect_refused_max = 0;
+  longint dma_waiting = 0;
+  longint dma_waiting_max = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (fe_req_f1 && fe_redirect_f1 && !pt_gnt_f1) redirect_refused++;
+      else redirect_refused = 0;
+      if (redirect_refused > redirect_refused_max) redirect_refused_max = redirect_refused;
+      if (axi_pt_req && !pt_dma_gnt) dma_waiting++;
+      else dma_waiting = 0;
+      if (dma_waiting > dma_waiting_max) dma_waiting_max = dma_waiting;
+    end
+  end
+
+  task automatic test_dma_stream();
+    timed = 1'b0;
+    redirect_refused_max = 0;
+    dma_waiting_max = 0;
+    for (int trial = 0; trial < 16; trial++) begin
+      int base = next_region();
+      int pc = base;
+      int branch_pc;
+      act_every.delete();
+      act_visit.delete();
+      emit_random(pc, 3);
+      branch_pc = pc;
+      emit_random(pc, 1);
+      act_every[branch_pc] = branch_to(base + 4 * $urandom_range(0, 2));
+      emit_random(pc, 8);
+      start_at(base);
+      stream_bank = trial % 2;
+      @(negedge clk);
+      dma_beat(ScratchWord + 2 * stream_bank, 1'b1, 8'h01, {$urandom, $urandom});
+      run_bundles(40);
+      stream_bank = -1;
+      while (axi_pt_req) @(negedge clk);
+      wait_cycles(4);
+    end
+    $display("partial DMA stream: redirect refused for at most %0d cycles, DMA beat waited at most %0d",
+             redirect_refused_max, dma_waiting_max);
+    if (redirect_refused_max > 2) fail($sformatf("redirect refused for %0d cycles", redirect_refused_max));
+    if (redirect_refused_max == 0) fail("the DMA stream never held off a redirect");
+    if (dma_waiting_max >= 16) fail($sformatf("DMA beat waited %0d cycles", dma_waiting_max));
+    timed = 1'b1;
+  endtask
+
   // COVERAGE
   longint restarts = 0;
   longint drops = 0;
@@ -1086,6 +1584,21 @@ module ldsp_fetch_tb;
     $display("wrap at the top done: errors %0d", errors);
     test_straddle();
     $display("straddled loop ends done: %0d aligner restarts, errors %0d", restarts, errors);
+    test_replay(1'b0);
+    $display("replay of fetched words done: %0d replays, %0d timed, %0d repairs, errors %0d", replays,
+             replays_timed, repairs, errors);
+    $display("  cost of %0d replays: at most %0d cycles", replays_costed, replay_cost_max);
+    test_replay(1'b1);
+    $display("replay behind a held bank done: %0d replays, errors %0d", replays, errors);
+    test_replay_loop();
+    $display("replay in loop bodies done: %0d replays, errors %0d", replays, errors);
+    $display("  cost of %0d replays: at most %0d cycles", replays_costed, replay_cost_max);
+    test_fbuf_inject();
+    $display("fetch buffer injection done: %0d replays, errors %0d", replays, errors);
+    test_ptcm_ops();
+    $display("repair, injection and scrub operations done: errors %0d", errors);
+    test_dma_stream();
+    $display("partial DMA stream done: errors %0d", errors);
     test_random();
     $display("random mix done: %0d DMA reads, %0d writes, %0d poisoned, errors %0d", dma_reads,
              dma_writes, dma_poisons, errors);
