@@ -462,23 +462,14 @@ module ldsp_core #(
   wire [   7:0] pt_poison_syn;
   wire          fe_replay_f1;
 
-  // Replay, repair, scrubber and injection are not built, so their ports are
-  // tied off here.
-  wire          cm_replay = 1'b0;
-  wire [   3:0] cm_rep_array = 4'd0;
-  wire [  31:0] cm_rep_addr = 32'd0;
-  wire          rp_pt_req = 1'b0;
-  wire [  11:0] rp_pt_addr = 12'd0;
+  // Scrubber and injection are not built, so their ports are tied off here.
   wire          ij_pt_req = 1'b0;
   wire [  11:0] ij_pt_addr = 12'd0;
   wire [  71:0] ij_pt_mask = 72'd0;
   wire          ij_fbuf_fire = 1'b0;
-  wire [  15:0] ij_index = 16'd0;
-  wire [  71:0] ij_mask = 72'd0;
   wire          scr_pt_req = 1'b0;
   wire [  11:0] scr_pt_addr = 12'd0;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire          pt_rp_gnt;
   wire          pt_ij_gnt;
   wire          pt_scr_gnt;
   wire          pt_scr_rsp;
@@ -1061,8 +1052,6 @@ module ldsp_core #(
   );
 
   // REPAIR SEQUENCER
-  // The program TCM repair port is not built yet, so it is never granted.
-  assign pt_rp_gnt = 1'b0;
 
   ldsp_repair u_repair (
       .clk         (clk),
