@@ -15,9 +15,11 @@ dv/bind/ldsp_commit_sva.sv
 dv/bind/ldsp_dtcm_sva.sv
 dv/bind/ldsp_fetch_sva.sv
 dv/bind/ldsp_fifo_sva.sv
+dv/bind/ldsp_inject_sva.sv
 dv/bind/ldsp_issue_sva.sv
 dv/bind/ldsp_lsu_sva.sv
 dv/bind/ldsp_ptcm_sva.sv
+dv/bind/ldsp_scrub_sva.sv
 dv/bind/ldsp_vmac_sva.sv
 dv/bind/ldsp_valu_sva.sv
 dv/bind/ldsp_commit_chk.sv

@@ -38,6 +38,9 @@ rtl/ctrl/ldsp_commit.v
 rtl/ctrl/ldsp_ctrl_regs.v
 rtl/ctrl/ldsp_errctl.v
 rtl/ctrl/ldsp_errctl_count.v
+rtl/ctrl/ldsp_inject.v
+rtl/ctrl/ldsp_scrub.v
+rtl/ctrl/ldsp_scrub_walk.v
 rtl/bus/ldsp_apb.v
 rtl/bus/ldsp_axi.v
 rtl/bus/ldsp_axi_burst.v

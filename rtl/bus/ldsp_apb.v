@@ -30,12 +30,27 @@ module ldsp_apb (
     input      [     31:0] ec_macbusy,
     input      [     31:0] ec_stalls,
     input      [     31:0] ec_replays,
+    input      [     31:0] scr_ctrl,
+    input      [     31:0] scr_stat,
+    input      [     31:0] scr_pass,
+    input                  ij_armed,
+    input      [      3:0] ij_array,
+    input      [     15:0] ij_index,
+    input      [     71:0] ij_mask,
     // CONTROL OUTPUTS
     output reg             apb_run_req,
     output reg             apb_halt_req,
     output     [     14:0] apb_boot,
     output reg [      2:0] apb_elog_clr,
-    output reg [     15:0] apb_cnt_clr
+    output reg [     15:0] apb_cnt_clr,
+    // REGISTER WRITES, taken at the end of the access phase
+    output                 apb_scr_ctrl_we,
+    output                 apb_scr_pass_we,
+    output                 apb_inj_array_we,
+    output                 apb_inj_index_we,
+    output                 apb_inj_mask0_we,
+    output                 apb_inj_mask1_we,
+    output                 apb_inj_arm_we
 );
 
   `include "ldsp_params.vh"
@@ -103,6 +118,35 @@ module ldsp_apb (
         read_data = ec_replays;
         write_ok  = 1'b1;
       end
+      LDSP_APB_SCRUB_CTRL: begin
+        read_data = scr_ctrl;
+        write_ok  = 1'b1;
+      end
+      LDSP_APB_SCRUB_STAT: read_data = scr_stat;
+      LDSP_APB_SCRUB_PASS: begin
+        read_data = scr_pass;
+        write_ok  = 1'b1;
+      end
+      LDSP_APB_INJ_ARRAY: begin
+        read_data = {16'd0, ij_mask[71:64], 4'd0, ij_array};
+        write_ok  = 1'b1;
+      end
+      LDSP_APB_INJ_INDEX: begin
+        read_data = {16'd0, ij_index};
+        write_ok  = 1'b1;
+      end
+      LDSP_APB_INJ_MASK0: begin
+        read_data = ij_mask[31:0];
+        write_ok  = 1'b1;
+      end
+      LDSP_APB_INJ_MASK1: begin
+        read_data = ij_mask[63:32];
+        write_ok  = 1'b1;
+      end
+      LDSP_APB_INJ_ARM: begin
+        read_data = {31'd0, ij_armed};
+        write_ok  = 1'b1;
+      end
       default: begin
         if (is_errcnt) begin
           read_data = ec_errcnt[32*errcnt_index+:32];
@@ -136,8 +180,20 @@ module ldsp_apb (
   assign apb_boot = {boot_q, 2'b00};
 
   // verilator lint_off UNUSEDSIGNAL
-  wire unused_apb = &{1'b0, pwdata[31:15]};  // no register field above bit 14
+  wire unused_apb = &{1'b0, pwdata[31:15]};  // wider fields are written in their own units
   // verilator lint_on UNUSEDSIGNAL
+
+  // SCRUBBER AND INJECTION WRITES
+  // These registers sit in their own units and take the write at the edge
+  // that ends the access phase, so an armed injection can fire in the next
+  // cycle.
+  assign apb_scr_ctrl_we  = write_access && paddr == LDSP_APB_SCRUB_CTRL;
+  assign apb_scr_pass_we  = write_access && paddr == LDSP_APB_SCRUB_PASS;
+  assign apb_inj_array_we = write_access && paddr == LDSP_APB_INJ_ARRAY;
+  assign apb_inj_index_we = write_access && paddr == LDSP_APB_INJ_INDEX;
+  assign apb_inj_mask0_we = write_access && paddr == LDSP_APB_INJ_MASK0;
+  assign apb_inj_mask1_we = write_access && paddr == LDSP_APB_INJ_MASK1;
+  assign apb_inj_arm_we   = write_access && paddr == LDSP_APB_INJ_ARM;
 
   // CONTROL PULSES
   always @(posedge clk or negedge rst_n) begin

@@ -69,6 +69,18 @@ localparam [3:0] LDSP_ARR_STBUF = 4'd8;
 localparam [3:0] LDSP_ARR_CTRL = 4'd9;  // committed PC, loop and control registers
 localparam integer LDSP_NARRAYS = 10;
 
+// Parity injection targets, INJ_INDEX = unit * 8 + stage
+localparam [2:0] LDSP_PAR_UNIT_BUNDLE = 3'd0;  // bundle and PC copy
+localparam [2:0] LDSP_PAR_UNIT_SB = 3'd1;
+localparam [2:0] LDSP_PAR_UNIT_LS = 3'd2;
+localparam [2:0] LDSP_PAR_UNIT_VM = 3'd3;
+localparam [2:0] LDSP_PAR_UNIT_VA = 3'd4;
+localparam [2:0] LDSP_PAR_STAGE_R = 3'd0;  // D to R register, bundle copy only
+localparam [2:0] LDSP_PAR_STAGE_E1 = 3'd1;
+localparam [2:0] LDSP_PAR_STAGE_E2 = 3'd2;
+localparam [2:0] LDSP_PAR_STAGE_E3 = 3'd3;
+localparam [2:0] LDSP_PAR_STAGE_C = 3'd4;
+
 // ERROR SOURCES
 localparam [2:0] LDSP_SRC_FETCH = 3'd0;
 localparam [2:0] LDSP_SRC_OPERAND = 3'd1;
@@ -106,6 +118,7 @@ localparam [11:0] LDSP_APB_INJ_INDEX = 12'h0c4;
 localparam [11:0] LDSP_APB_INJ_MASK0 = 12'h0c8;
 localparam [11:0] LDSP_APB_INJ_MASK1 = 12'h0cc;
 localparam [11:0] LDSP_APB_INJ_ARM = 12'h0d0;
+localparam [11:0] LDSP_APB_SCRUB_PASS = 12'h0a8;
 
 localparam [31:0] LDSP_ID_VALUE = 32'h4c44_5350;  // "LDSP"
 

@@ -80,7 +80,14 @@ module ldsp_lsu (
     output       ls_sb_err_ev,
     output       ls_sb_err_ue,
     output [6:0] ls_sb_err_syn,
-    output [2:0] ls_sb_err_idx
+    output [2:0] ls_sb_err_idx,
+
+    // PARITY INJECTION
+    input ij_par_fire,
+    // Unit and stage are in the low six bits.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input [15:0] ij_index
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   `include "ldsp_isa.vh"
@@ -138,6 +145,12 @@ module ldsp_lsu (
 
   genvar g;
 
+  // PARITY INJECTION
+  wire par_flip_e1 = ij_par_fire && ij_index[5:0] == {LDSP_PAR_UNIT_LS, LDSP_PAR_STAGE_E1};
+  wire par_flip_e2 = ij_par_fire && ij_index[5:0] == {LDSP_PAR_UNIT_LS, LDSP_PAR_STAGE_E2};
+  wire par_flip_e3 = ij_par_fire && ij_index[5:0] == {LDSP_PAR_UNIT_LS, LDSP_PAR_STAGE_E3};
+  wire par_flip_c = ij_par_fire && ij_index[5:0] == {LDSP_PAR_UNIT_LS, LDSP_PAR_STAGE_C};
+
   // E1 REGISTER
   reg ls_v_e1;
   reg [FIELD_W-1:0] ls_syl_e1;
@@ -162,6 +175,8 @@ module ldsp_lsu (
     if (advance_e1) begin
       ls_syl_e1   <= dec_ls_syl_r[FIELD_W-1:0];
       ls_e1_par_q <= ^{dec_ls_v_r && iss_issue_r, dec_ls_syl_r[FIELD_W-1:0]};
+    end else begin
+      ls_e1_par_q <= ls_e1_par_q ^ par_flip_e1;
     end
   end
 
@@ -354,7 +369,7 @@ module ldsp_lsu (
   reg ls_par_bad_e2;
   wire take_e2 = ls_v_e1 && advance_e1 && !cm_squash;
   wire ptr_we_e1 = go_e1 && post_modify_e1;
-  wire par_bad_e1 = ls_v_e1 && (^{ls_v_e1, ls_syl_e1} != ls_e1_par_q);
+  wire par_bad_e1 = ls_v_e1 && (^{ls_v_e1, ls_syl_e1} != (ls_e1_par_q ^ par_flip_e1));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -436,7 +451,7 @@ module ldsp_lsu (
   reg ls_par_bad_e3;
   wire take_e3 = ls_v_e2 && !cm_squash;
   wire control_par_e2 = ^{ls_op_e2, ls_rt_e2, ls_ptr_we_e2_q, ls_ptr_idx_e2_q};
-  wire par_bad_e2 = ls_v_e2 && control_par_e2 != ls_e2_par_q;
+  wire par_bad_e2 = ls_v_e2 && control_par_e2 != (ls_e2_par_q ^ par_flip_e2);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -520,7 +535,7 @@ module ldsp_lsu (
   reg ls_par_bad_c;
   wire take_c = ls_v_e3 && !cm_squash;
   wire control_par_e3 = ^{ls_op_e3, ls_rt_e3, ls_ptr_we_e3_q, ls_ptr_idx_e3_q};
-  wire par_bad_e3 = ls_v_e3 && control_par_e3 != ls_e3_par_q;
+  wire par_bad_e3 = ls_v_e3 && control_par_e3 != (ls_e3_par_q ^ par_flip_e3);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -586,7 +601,7 @@ module ldsp_lsu (
 
   // PARITY CHECK
   wire control_par_c = ^{ls_op_c, ls_rt_c, ls_ptr_we_c_q, ls_ptr_idx_c_q};
-  wire par_bad_now_c = ls_v_c && control_par_c != ls_c_par_q;
+  wire par_bad_now_c = ls_v_c && control_par_c != (ls_c_par_q ^ par_flip_c);
 
   assign ls_par_err_c = ls_par_bad_c || par_bad_now_c;
 

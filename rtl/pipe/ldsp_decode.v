@@ -59,7 +59,11 @@ module ldsp_decode (
     output [ 2:0] dec_vwr_en_r,
     output        dec_acc_rd_en_r,
     output        dec_acc_wr_en_r,
-    output [ 1:0] dec_acc_idx_r
+    output [ 1:0] dec_acc_idx_r,
+
+    // PARITY INJECTION
+    input       ij_par_fire,
+    input [5:0] ij_index      // unit and stage
 );
 
   `include "ldsp_isa.vh"
@@ -396,14 +400,22 @@ module ldsp_decode (
   reg [BUS_W-1:0] bus_q;
   reg dec_par_q;
 
+  // An injected flip acts on the register as it stands in this cycle and
+  // stays in it while the bundle waits in R, as an upset of the flop would.
+  wire dec_par = dec_par_q ^ (ij_par_fire && ij_index == {LDSP_PAR_UNIT_BUNDLE, LDSP_PAR_STAGE_R});
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bus_q <= {BUS_W{1'b0}};
-      dec_par_q <= 1'b0;
     end else if (release_r || cm_squash) begin
       bus_q <= bus_d;
-      dec_par_q <= ^bus_d;
     end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) dec_par_q <= 1'b0;
+    else if (release_r || cm_squash) dec_par_q <= ^bus_d;
+    else dec_par_q <= dec_par;
   end
 
   assign {
@@ -442,6 +454,6 @@ module ldsp_decode (
     dec_acc_idx_r
   } = bus_q;
 
-  assign dec_par_r = dec_par_q;
+  assign dec_par_r = dec_par;
 
 endmodule

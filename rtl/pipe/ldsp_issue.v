@@ -135,7 +135,11 @@ module ldsp_issue (
     output [ 2:0] iss_verr_gran_c,
     output [ 6:0] iss_verr_syn_c,
     output [ 1:0] iss_verr_slot_c,
-    output        iss_par_err_c
+    output        iss_par_err_c,
+
+    // PARITY INJECTION
+    input       ij_par_fire,
+    input [5:0] ij_index      // unit and stage
 );
 
   `include "ldsp_isa.vh"
@@ -565,6 +569,25 @@ module ldsp_issue (
   reg iss_e3_par_q;
   reg iss_c_par_q;
 
+  // PARITY INJECTION
+  wire par_flip_e1;
+  wire par_flip_e2;
+  wire par_flip_e3;
+  wire par_flip_c;
+  wire iss_e1_par;
+  wire iss_e2_par;
+  wire iss_e3_par;
+  wire iss_c_par;
+
+  assign par_flip_e1 = ij_par_fire && ij_index == {LDSP_PAR_UNIT_BUNDLE, LDSP_PAR_STAGE_E1};
+  assign par_flip_e2 = ij_par_fire && ij_index == {LDSP_PAR_UNIT_BUNDLE, LDSP_PAR_STAGE_E2};
+  assign par_flip_e3 = ij_par_fire && ij_index == {LDSP_PAR_UNIT_BUNDLE, LDSP_PAR_STAGE_E3};
+  assign par_flip_c  = ij_par_fire && ij_index == {LDSP_PAR_UNIT_BUNDLE, LDSP_PAR_STAGE_C};
+  assign iss_e1_par  = iss_e1_par_q ^ par_flip_e1;
+  assign iss_e2_par  = iss_e2_par_q ^ par_flip_e2;
+  assign iss_e3_par  = iss_e3_par_q ^ par_flip_e3;
+  assign iss_c_par   = iss_c_par_q ^ par_flip_c;
+
   // Parity is handed down with the fields and only adjusted for a change of
   // the valid bit, so an upset anywhere from R to C shows at C. A parity
   // error in the D to R register is folded into the E1 parity for the same
@@ -593,21 +616,21 @@ module ldsp_issue (
         ctl_e1 <= ctl_r;
         iss_e1_par_q <= (^ctl_r) ^ iss_issue_r ^ (iss_issue_r && dec_par_bad);
       end else begin
-        iss_e1_par_q <= iss_e1_par_q ^ v_e1 ^ v_e1_next;
+        iss_e1_par_q <= iss_e1_par ^ v_e1 ^ v_e1_next;
       end
       v_e1 <= v_e1_next;
 
       ctl_e2 <= ctl_e1;
       v_e2 <= v_e2_next;
-      iss_e2_par_q <= iss_e1_par_q ^ v_e1 ^ v_e2_next;
+      iss_e2_par_q <= iss_e1_par ^ v_e1 ^ v_e2_next;
 
       ctl_e3 <= ctl_e2;
       v_e3 <= v_e3_next;
-      iss_e3_par_q <= iss_e2_par_q ^ v_e2 ^ v_e3_next;
+      iss_e3_par_q <= iss_e2_par ^ v_e2 ^ v_e3_next;
 
       ctl_c <= ctl_e3;
       v_c <= v_c_next;
-      iss_c_par_q <= iss_e3_par_q ^ v_e3 ^ v_c_next;
+      iss_c_par_q <= iss_e3_par ^ v_e3 ^ v_c_next;
     end
   end
 
@@ -645,6 +668,6 @@ module ldsp_issue (
   } = ctl_c;
 
   assign iss_tag_c = tag_c;
-  assign iss_par_err_c = (^ctl_c) ^ v_c ^ iss_c_par_q;
+  assign iss_par_err_c = (^ctl_c) ^ v_c ^ iss_c_par;
 
 endmodule

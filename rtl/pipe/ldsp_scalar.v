@@ -56,7 +56,11 @@ module ldsp_scalar (
     output wire [31:0] sc_loop_cnt_c,
     output wire        sc_taken_c,
     output wire [14:0] sc_target_c,
-    output wire        sc_par_err_c
+    output wire        sc_par_err_c,
+
+    // PARITY INJECTION
+    input wire       ij_par_fire,
+    input wire [5:0] ij_index      // unit and stage
 );
 
   // The shared includes define more names than this unit uses.
@@ -162,6 +166,12 @@ module ldsp_scalar (
   localparam integer SylLo = PcLo + PcW;
   localparam integer CtlW = SylLo + LDSP_SYL_W;
 
+  // PARITY INJECTION
+  wire            par_flip_e1 = ij_par_fire && ij_index == {LDSP_PAR_UNIT_SB, LDSP_PAR_STAGE_E1};
+  wire            par_flip_e2 = ij_par_fire && ij_index == {LDSP_PAR_UNIT_SB, LDSP_PAR_STAGE_E2};
+  wire            par_flip_e3 = ij_par_fire && ij_index == {LDSP_PAR_UNIT_SB, LDSP_PAR_STAGE_E3};
+  wire            par_flip_c = ij_par_fire && ij_index == {LDSP_PAR_UNIT_SB, LDSP_PAR_STAGE_C};
+
   wire [CtlW-1:0] ctl_r = {dec_sb_syl_r, dec_pc_r, dec_len_r, taken_r, target_r};
 
   reg             v_e1;
@@ -202,6 +212,8 @@ module ldsp_scalar (
       ctl_e1      <= ctl_r;
       count_e1    <= loop_count_r;
       sc_e1_par_q <= ^ctl_r;
+    end else begin
+      sc_e1_par_q <= sc_e1_par_q ^ par_flip_e1;
     end
   end
 
@@ -275,15 +287,15 @@ module ldsp_scalar (
     data_e2     <= result_e1;
     mul_low_e2  <= mul_low_e1;
     mul_high_e2 <= mul_high_e1;
-    sc_e2_par_q <= sc_e1_par_q;
+    sc_e2_par_q <= sc_e1_par_q ^ par_flip_e1;
 
     ctl_e3      <= ctl_e2;
     data_e3     <= mul_e2 ? product_e2 : data_e2;
-    sc_e3_par_q <= sc_e2_par_q;
+    sc_e3_par_q <= sc_e2_par_q ^ par_flip_e2;
 
     ctl_c       <= ctl_e3;
     data_c      <= data_e3;
-    sc_c_par_q  <= sc_e3_par_q;
+    sc_c_par_q  <= sc_e3_par_q ^ par_flip_e3;
   end
 
   // RESULT PIPE
@@ -318,6 +330,6 @@ module ldsp_scalar (
   assign sc_loop_cnt_c = data_c;
   assign sc_taken_c    = v_c && ctl_c[TakenBit];
   assign sc_target_c   = ctl_c[TargetLo+:PcW];
-  assign sc_par_err_c  = v_c && (^{ctl_c, sc_c_par_q});
+  assign sc_par_err_c  = v_c && (^{ctl_c, sc_c_par_q ^ par_flip_c});
 
 endmodule

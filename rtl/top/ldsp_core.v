@@ -128,14 +128,14 @@ module ldsp_core #(
   // ISSUE
   wire          iss_stall_r;
   wire          iss_issue_r;
+  wire          iss_v_e1;
+  wire          iss_v_e2;
   wire          iss_v_e3;
   wire          iss_v_c;
   wire [   2:0] iss_tag_e3;
   wire [   2:0] iss_tag_c;
   // Only the E3 and C tags have users outside issue.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire          iss_v_e1;
-  wire          iss_v_e2;
   wire [   2:0] iss_tag_e1;
   wire [   2:0] iss_tag_e2;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -408,20 +408,70 @@ module ldsp_core #(
   wire          cm_trc_fatal;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // SCRUBBER AND INJECTION
+  wire          apb_scr_ctrl_we;
+  wire          apb_scr_pass_we;
+  wire          apb_inj_array_we;
+  wire          apb_inj_index_we;
+  wire          apb_inj_mask0_we;
+  wire          apb_inj_mask1_we;
+  wire          apb_inj_arm_we;
+  wire [  31:0] scr_ctrl;
+  wire [  31:0] scr_stat;
+  wire [  31:0] scr_pass;
+  wire          scr_dt_req;
+  wire [   3:0] scr_dt_bank;
+  wire [   9:0] scr_dt_row;
+  wire          scr_pt_req;
+  wire [  11:0] scr_pt_addr;
+  wire          ij_armed;
+  wire [   3:0] ij_array;
+  wire [  15:0] ij_index;
+  wire [  71:0] ij_mask;
+  wire          ij_par_fire;
+  // Error control, the data TCM and the flop arrays take these once they have
+  // their injection and scrubber ports.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [   1:0] scr_ev_valid;
+  wire [   1:0] scr_ev_ue;
+  wire [  31:0] scr_ev_addr;
+  wire [  15:0] scr_ev_syn;
+  wire          ij_done;
+  wire          ij_srf_fire;
+  wire          ij_vrf_fire;
+  wire          ij_acc_fire;
+  wire          ij_ctrl_fire;
+  wire          ij_sb_fire;
+  wire          ij_fbuf_fire;
+  wire          ij_dt_req;
+  wire [   3:0] ij_dt_bank;
+  wire [   9:0] ij_dt_row;
+  wire [  38:0] ij_dt_mask;
+  wire          ij_pt_req;
+  wire [  11:0] ij_pt_addr;
+  wire [  71:0] ij_pt_mask;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire          dt_scr_rsp = 1'b0;
+  wire          dt_scr_ce = 1'b0;
+  wire          dt_scr_ue = 1'b0;
+  wire [   6:0] dt_scr_syn = 7'd0;
+  wire          dt_ij_gnt = 1'b0;
+  wire          pt_ij_gnt = 1'b0;
+
   // PROGRAM TCM AND FETCH
   wire          pt_poison_ev;
   wire [  14:0] pt_poison_addr;
   wire [   7:0] pt_poison_syn;
 
-  // Repair and scrubber requesters are not built, so their ports are idle.
+  // The repair requester is not built, so its port is idle.
   /* verilator lint_off UNUSEDSIGNAL */
   wire          pt_rep_gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire          pt_scr_gnt;
   wire          pt_scr_rsp;
   wire          pt_scr_ce;
   wire          pt_scr_ue;
   wire [   7:0] pt_scr_syn;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   ldsp_ptcm u_ptcm (
       .clk           (clk),
@@ -450,8 +500,8 @@ module ldsp_core #(
       .rep_pt_addr   (12'd0),
       .rep_pt_code   (72'd0),
       .pt_rep_gnt    (pt_rep_gnt),
-      .scr_pt_req    (1'b0),
-      .scr_pt_addr   (12'd0),
+      .scr_pt_req    (scr_pt_req),
+      .scr_pt_addr   (scr_pt_addr),
       .pt_scr_gnt    (pt_scr_gnt),
       .pt_scr_rsp    (pt_scr_rsp),
       .pt_scr_ce     (pt_scr_ce),
@@ -553,7 +603,9 @@ module ldsp_core #(
       .dec_vwr_en_r   (dec_vwr_en_r),
       .dec_acc_rd_en_r(dec_acc_rd_en_r),
       .dec_acc_wr_en_r(dec_acc_wr_en_r),
-      .dec_acc_idx_r  (dec_acc_idx_r)
+      .dec_acc_idx_r  (dec_acc_idx_r),
+      .ij_par_fire    (ij_par_fire),
+      .ij_index       (ij_index[5:0])
   );
 
   ldsp_issue u_issue (
@@ -676,7 +728,9 @@ module ldsp_core #(
       .iss_verr_gran_c(iss_verr_gran_c),
       .iss_verr_syn_c (iss_verr_syn_c),
       .iss_verr_slot_c(iss_verr_slot_c),
-      .iss_par_err_c  (iss_par_err_c)
+      .iss_par_err_c  (iss_par_err_c),
+      .ij_par_fire    (ij_par_fire),
+      .ij_index       (ij_index[5:0])
   );
 
   // REGISTER FILE WRITES
@@ -783,7 +837,9 @@ module ldsp_core #(
       .sc_loop_cnt_c  (sc_loop_cnt_c),
       .sc_taken_c     (sc_taken_c),
       .sc_target_c    (sc_target_c),
-      .sc_par_err_c   (sc_par_err_c)
+      .sc_par_err_c   (sc_par_err_c),
+      .ij_par_fire    (ij_par_fire),
+      .ij_index       (ij_index[5:0])
   );
 
   ldsp_vmac u_vmac (
@@ -816,7 +872,9 @@ module ldsp_core #(
       .vm_aerr_lane_c (vm_aerr_lane_c),
       .vm_aerr_syn_c  (vm_aerr_syn_c),
       .vm_busy_e1     (vm_busy_e1),
-      .vm_par_err_c   (vm_par_err_c)
+      .vm_par_err_c   (vm_par_err_c),
+      .ij_par_fire    (ij_par_fire),
+      .ij_index       (ij_index[5:0])
   );
 
   ldsp_valu u_valu (
@@ -841,7 +899,9 @@ module ldsp_core #(
       .va_sres_we_c   (va_sres_we_c),
       .va_sres_idx_c  (va_sres_idx_c),
       .va_sres_data_c (va_sres_data_c),
-      .va_par_err_c   (va_par_err_c)
+      .va_par_err_c   (va_par_err_c),
+      .ij_par_fire    (ij_par_fire),
+      .ij_index       (ij_index[5:0])
   );
 
   ldsp_lsu u_lsu (
@@ -902,15 +962,17 @@ module ldsp_core #(
       .ls_sb_err_ev   (ls_sb_err_ev),
       .ls_sb_err_ue   (ls_sb_err_ue),
       .ls_sb_err_syn  (ls_sb_err_syn),
-      .ls_sb_err_idx  (ls_sb_err_idx)
+      .ls_sb_err_idx  (ls_sb_err_idx),
+      .ij_par_fire    (ij_par_fire),
+      .ij_index       (ij_index)
   );
 
   // DATA TCM
-  // Idle repair and scrubber ports, as on the program TCM.
+  // Idle repair port, as on the program TCM.
   /* verilator lint_off UNUSEDSIGNAL */
   wire dt_rep_gnt;
-  wire dt_scr_gnt;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire dt_scr_gnt;
 
   ldsp_dtcm u_dtcm (
       .clk            (clk),
@@ -947,9 +1009,9 @@ module ldsp_core #(
       .rep_row        (10'd0),
       .rep_code       (39'd0),
       .dt_rep_gnt     (dt_rep_gnt),
-      .scr_req        (1'b0),
-      .scr_bank       (4'd0),
-      .scr_row        (10'd0),
+      .scr_req        (scr_dt_req),
+      .scr_bank       (scr_dt_bank),
+      .scr_row        (scr_dt_row),
       .dt_scr_gnt     (dt_scr_gnt)
   );
 
@@ -1229,39 +1291,122 @@ module ldsp_core #(
   );
 
   ldsp_apb u_apb (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .psel        (psel),
-      .penable     (penable),
-      .pwrite      (pwrite),
-      .paddr       (paddr),
-      .pwdata      (pwdata),
-      .prdata      (prdata),
-      .pready      (pready),
-      .pslverr     (pslverr),
-      .sync_irq    (sync_irq),
-      .cm_pc       (cm_pc),
-      .cm_halted   (cm_halted),
-      .cm_fatal    (cm_fatal),
-      .cm_in_entry (cm_in_entry),
-      .ec_err_irq  (ec_err_irq),
-      .ec_elog_info(ec_elog_info),
-      .ec_elog_addr(ec_elog_addr),
-      .ec_elog_pc  (ec_elog_pc),
-      .ec_trec_info(ec_trec_info),
-      .ec_trec_addr(ec_trec_addr),
-      .ec_trec_pc  (ec_trec_pc),
-      .ec_errcnt   (ec_errcnt),
-      .ec_cycles   (ec_cycles),
-      .ec_bundles  (ec_bundles),
-      .ec_macbusy  (ec_macbusy),
-      .ec_stalls   (ec_stalls),
-      .ec_replays  (ec_replays),
-      .apb_run_req (apb_run_req),
-      .apb_halt_req(apb_halt_req),
-      .apb_boot    (apb_boot),
-      .apb_elog_clr(apb_elog_clr),
-      .apb_cnt_clr (apb_cnt_clr)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .psel            (psel),
+      .penable         (penable),
+      .pwrite          (pwrite),
+      .paddr           (paddr),
+      .pwdata          (pwdata),
+      .prdata          (prdata),
+      .pready          (pready),
+      .pslverr         (pslverr),
+      .sync_irq        (sync_irq),
+      .cm_pc           (cm_pc),
+      .cm_halted       (cm_halted),
+      .cm_fatal        (cm_fatal),
+      .cm_in_entry     (cm_in_entry),
+      .ec_err_irq      (ec_err_irq),
+      .ec_elog_info    (ec_elog_info),
+      .ec_elog_addr    (ec_elog_addr),
+      .ec_elog_pc      (ec_elog_pc),
+      .ec_trec_info    (ec_trec_info),
+      .ec_trec_addr    (ec_trec_addr),
+      .ec_trec_pc      (ec_trec_pc),
+      .ec_errcnt       (ec_errcnt),
+      .ec_cycles       (ec_cycles),
+      .ec_bundles      (ec_bundles),
+      .ec_macbusy      (ec_macbusy),
+      .ec_stalls       (ec_stalls),
+      .ec_replays      (ec_replays),
+      .apb_run_req     (apb_run_req),
+      .apb_halt_req    (apb_halt_req),
+      .apb_boot        (apb_boot),
+      .apb_elog_clr    (apb_elog_clr),
+      .apb_cnt_clr     (apb_cnt_clr),
+      .scr_ctrl        (scr_ctrl),
+      .scr_stat        (scr_stat),
+      .scr_pass        (scr_pass),
+      .ij_armed        (ij_armed),
+      .ij_array        (ij_array),
+      .ij_index        (ij_index),
+      .ij_mask         (ij_mask),
+      .apb_scr_ctrl_we (apb_scr_ctrl_we),
+      .apb_scr_pass_we (apb_scr_pass_we),
+      .apb_inj_array_we(apb_inj_array_we),
+      .apb_inj_index_we(apb_inj_index_we),
+      .apb_inj_mask0_we(apb_inj_mask0_we),
+      .apb_inj_mask1_we(apb_inj_mask1_we),
+      .apb_inj_arm_we  (apb_inj_arm_we)
+  );
+
+  // SCRUBBER
+  ldsp_scrub u_scrub (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .apb_scr_ctrl_we(apb_scr_ctrl_we),
+      .apb_scr_pass_we(apb_scr_pass_we),
+      .apb_wdata      (pwdata),
+      .scr_ctrl       (scr_ctrl),
+      .scr_stat       (scr_stat),
+      .scr_pass       (scr_pass),
+      .scr_dt_req     (scr_dt_req),
+      .scr_dt_bank    (scr_dt_bank),
+      .scr_dt_row     (scr_dt_row),
+      .dt_scr_gnt     (dt_scr_gnt),
+      .dt_scr_rsp     (dt_scr_rsp),
+      .dt_scr_ce      (dt_scr_ce),
+      .dt_scr_ue      (dt_scr_ue),
+      .dt_scr_syn     (dt_scr_syn),
+      .scr_pt_req     (scr_pt_req),
+      .scr_pt_addr    (scr_pt_addr),
+      .pt_scr_gnt     (pt_scr_gnt),
+      .pt_scr_rsp     (pt_scr_rsp),
+      .pt_scr_ce      (pt_scr_ce),
+      .pt_scr_ue      (pt_scr_ue),
+      .pt_scr_syn     (pt_scr_syn),
+      .scr_ev_valid   (scr_ev_valid),
+      .scr_ev_ue      (scr_ev_ue),
+      .scr_ev_addr    (scr_ev_addr),
+      .scr_ev_syn     (scr_ev_syn)
+  );
+
+  // ERROR INJECTION
+  ldsp_inject u_inject (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .apb_inj_array_we(apb_inj_array_we),
+      .apb_inj_index_we(apb_inj_index_we),
+      .apb_inj_mask0_we(apb_inj_mask0_we),
+      .apb_inj_mask1_we(apb_inj_mask1_we),
+      .apb_inj_arm_we  (apb_inj_arm_we),
+      .apb_wdata       (pwdata),
+      .dec_v_r         (dec_v_r),
+      .iss_v_e1        (iss_v_e1),
+      .iss_v_e2        (iss_v_e2),
+      .iss_v_e3        (iss_v_e3),
+      .iss_v_c         (iss_v_c),
+      .ij_armed        (ij_armed),
+      .ij_array        (ij_array),
+      .ij_index        (ij_index),
+      .ij_mask         (ij_mask),
+      .ij_done         (ij_done),
+      .ij_srf_fire     (ij_srf_fire),
+      .ij_vrf_fire     (ij_vrf_fire),
+      .ij_acc_fire     (ij_acc_fire),
+      .ij_ctrl_fire    (ij_ctrl_fire),
+      .ij_sb_fire      (ij_sb_fire),
+      .ij_fbuf_fire    (ij_fbuf_fire),
+      .ij_par_fire     (ij_par_fire),
+      .ij_dt_req       (ij_dt_req),
+      .ij_dt_bank      (ij_dt_bank),
+      .ij_dt_row       (ij_dt_row),
+      .ij_dt_mask      (ij_dt_mask),
+      .dt_ij_gnt       (dt_ij_gnt),
+      .ij_pt_req       (ij_pt_req),
+      .ij_pt_addr      (ij_pt_addr),
+      .ij_pt_mask      (ij_pt_mask),
+      .pt_ij_gnt       (pt_ij_gnt)
   );
 
 endmodule

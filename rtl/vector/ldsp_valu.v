@@ -32,7 +32,11 @@ module ldsp_valu (
     output wire         va_sres_we_c,
     output wire [  4:0] va_sres_idx_c,
     output wire [ 31:0] va_sres_data_c,
-    output wire         va_par_err_c
+    output wire         va_par_err_c,
+
+    // PARITY INJECTION
+    input wire       ij_par_fire,
+    input wire [5:0] ij_index      // unit and stage
 );
 
   `include "ldsp_isa.vh"
@@ -54,6 +58,20 @@ module ldsp_valu (
   localparam integer CTL_RS_LO = CTL_VD_LO + LDSP_VREG_IDX_W;
   localparam integer CTL_W = CTL_RS_LO + LDSP_SREG_IDX_W;
 
+  // PARITY INJECTION
+  wire par_flip_e1;
+  wire par_flip_e2;
+  wire par_flip_e3;
+  wire par_flip_c;
+  wire va_e2_par;
+  wire va_e3_par;
+  wire va_c_par;
+
+  assign par_flip_e1 = ij_par_fire && ij_index == {LDSP_PAR_UNIT_VA, LDSP_PAR_STAGE_E1};
+  assign par_flip_e2 = ij_par_fire && ij_index == {LDSP_PAR_UNIT_VA, LDSP_PAR_STAGE_E2};
+  assign par_flip_e3 = ij_par_fire && ij_index == {LDSP_PAR_UNIT_VA, LDSP_PAR_STAGE_E3};
+  assign par_flip_c  = ij_par_fire && ij_index == {LDSP_PAR_UNIT_VA, LDSP_PAR_STAGE_C};
+
   // E1 REGISTER
   wire                  va_v_e1;
   // Register numbers of va and vb are used by issue only.
@@ -63,16 +81,17 @@ module ldsp_valu (
   wire                  va_perr_e1;
 
   ldsp_vslot_e1 u_e1 (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .slot_v_r    (dec_va_v_r),
-      .slot_syl_r  (dec_va_syl_r[SYL_HELD_W-1:0]),
-      .iss_issue_r (iss_issue_r),
-      .ls_hold_e1  (ls_hold_e1),
-      .cm_squash   (cm_squash),
-      .slot_v_e1   (va_v_e1),
-      .slot_syl_e1 (va_syl_e1),
-      .slot_perr_e1(va_perr_e1)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .slot_v_r     (dec_va_v_r),
+      .slot_syl_r   (dec_va_syl_r[SYL_HELD_W-1:0]),
+      .iss_issue_r  (iss_issue_r),
+      .ls_hold_e1   (ls_hold_e1),
+      .cm_squash    (cm_squash),
+      .slot_par_flip(par_flip_e1),
+      .slot_v_e1    (va_v_e1),
+      .slot_syl_e1  (va_syl_e1),
+      .slot_perr_e1 (va_perr_e1)
   );
 
   // E1 DECODE
@@ -222,6 +241,8 @@ module ldsp_valu (
     end
   end
 
+  assign va_e2_par = va_e2_par_q ^ par_flip_e2;
+
   // FINAL REDUCTION
   function [LDSP_LANE_W-1:0] larger;
     input [LDSP_LANE_W-1:0] first;
@@ -297,7 +318,7 @@ module ldsp_valu (
         va_ctl_e2[CTL_VD_LO+:LDSP_VREG_IDX_W],
         va_ctl_e2[CTL_RS_LO+:LDSP_SREG_IDX_W]
       };
-      va_perr_e3 <= !cm_squash && (va_perr_e2 || (^{va_v_e2, va_ctl_e2, va_e2_par_q}));
+      va_perr_e3 <= !cm_squash && (va_perr_e2 || (^{va_v_e2, va_ctl_e2, va_e2_par}));
     end
   end
 
@@ -305,6 +326,8 @@ module ldsp_valu (
     va_vector_e3 <= va_vector_e2;
     va_scalar_e3 <= scalar_e2;
   end
+
+  assign va_e3_par = va_e3_par_q ^ par_flip_e3;
 
   // C REGISTER
   reg                       va_vwe_c;
@@ -330,7 +353,7 @@ module ldsp_valu (
       va_vd_c <= va_vd_e3;
       va_rs_c <= va_rs_e3;
       va_c_par_q <= ^{va_vwe_e3 && !cm_squash, va_swe_e3 && !cm_squash, va_vd_e3, va_rs_e3};
-      va_perr_c  <= !cm_squash && (va_perr_e3 || (^{va_vwe_e3, va_swe_e3, va_vd_e3, va_rs_e3, va_e3_par_q}));
+      va_perr_c  <= !cm_squash && (va_perr_e3 || (^{va_vwe_e3, va_swe_e3, va_vd_e3, va_rs_e3, va_e3_par}));
     end
   end
 
@@ -338,6 +361,8 @@ module ldsp_valu (
     va_vector_c <= va_vector_e3;
     va_scalar_c <= va_scalar_e3;
   end
+
+  assign va_c_par = va_c_par_q ^ par_flip_c;
 
   // OUTPUTS
   assign va_vres_we_e3   = va_vwe_e3;
@@ -352,6 +377,6 @@ module ldsp_valu (
   assign va_sres_we_c    = va_swe_c;
   assign va_sres_idx_c   = va_rs_c;
   assign va_sres_data_c  = va_scalar_c;
-  assign va_par_err_c    = va_perr_c || (^{va_vwe_c, va_swe_c, va_vd_c, va_rs_c, va_c_par_q});
+  assign va_par_err_c    = va_perr_c || (^{va_vwe_c, va_swe_c, va_vd_c, va_rs_c, va_c_par});
 
 endmodule

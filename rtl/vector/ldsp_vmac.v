@@ -41,7 +41,11 @@ module ldsp_vmac (
     output wire [      3:0] vm_aerr_lane_c,
     output wire [      6:0] vm_aerr_syn_c,
     output wire             vm_busy_e1,
-    output wire             vm_par_err_c
+    output wire             vm_par_err_c,
+
+    // PARITY INJECTION
+    input wire       ij_par_fire,
+    input wire [5:0] ij_index      // unit and stage
 );
 
   `include "ldsp_isa.vh"
@@ -67,22 +71,37 @@ module ldsp_vmac (
   localparam integer CHK_W = LDSP_CHK40_W;
 
 
+  // PARITY INJECTION
+  wire par_flip_e1;
+  wire par_flip_e2;
+  wire par_flip_e3;
+  wire par_flip_c;
+  wire vm_e2_par;
+  wire vm_e3_par;
+  wire vm_c_par;
+
+  assign par_flip_e1 = ij_par_fire && ij_index == {LDSP_PAR_UNIT_VM, LDSP_PAR_STAGE_E1};
+  assign par_flip_e2 = ij_par_fire && ij_index == {LDSP_PAR_UNIT_VM, LDSP_PAR_STAGE_E2};
+  assign par_flip_e3 = ij_par_fire && ij_index == {LDSP_PAR_UNIT_VM, LDSP_PAR_STAGE_E3};
+  assign par_flip_c  = ij_par_fire && ij_index == {LDSP_PAR_UNIT_VM, LDSP_PAR_STAGE_C};
+
   // E1 REGISTER
   wire                  vm_v_e1;
   wire [SYL_HELD_W-1:0] vm_syl_e1;
   wire                  vm_perr_e1;
 
   ldsp_vslot_e1 u_e1 (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .slot_v_r    (dec_vm_v_r),
-      .slot_syl_r  (dec_vm_syl_r[SYL_HELD_W-1:0]),
-      .iss_issue_r (iss_issue_r),
-      .ls_hold_e1  (ls_hold_e1),
-      .cm_squash   (cm_squash),
-      .slot_v_e1   (vm_v_e1),
-      .slot_syl_e1 (vm_syl_e1),
-      .slot_perr_e1(vm_perr_e1)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .slot_v_r     (dec_vm_v_r),
+      .slot_syl_r   (dec_vm_syl_r[SYL_HELD_W-1:0]),
+      .iss_issue_r  (iss_issue_r),
+      .ls_hold_e1   (ls_hold_e1),
+      .cm_squash    (cm_squash),
+      .slot_par_flip(par_flip_e1),
+      .slot_v_e1    (vm_v_e1),
+      .slot_syl_e1  (vm_syl_e1),
+      .slot_perr_e1 (vm_perr_e1)
   );
 
   // E1 DECODE
@@ -218,6 +237,8 @@ module ldsp_vmac (
     end
   end
 
+  assign vm_e2_par = vm_e2_par_q ^ par_flip_e2;
+
   // COMPLEX PAIRING
   // Real parts subtract ai*bi unless vb is conjugated. Imaginary parts add
   // ar*bi to ai*br, or subtract it for the conjugate.
@@ -352,7 +373,7 @@ module ldsp_vmac (
       vm_fwd_e3     <= producer_e3_e2;
       vm_fwd_tag_e3 <= iss_tag_e3;
       vm_e3_par_q   <= ^{advance_e2, vm_ctl_e2, producer_e3_e2, iss_tag_e3};
-      vm_perr_e3    <= !cm_squash && (vm_perr_e2 || (^{vm_v_e2, vm_ctl_e2, vm_e2_par_q}));
+      vm_perr_e3    <= !cm_squash && (vm_perr_e2 || (^{vm_v_e2, vm_ctl_e2, vm_e2_par}));
       vm_ace_e3     <= advance_e2 && ce_found && !ue_found;
       vm_aue_e3     <= advance_e2 && ue_found;
       vm_alane_e3   <= err_lane_e2;
@@ -365,6 +386,8 @@ module ldsp_vmac (
     vm_term_e3   <= term_e2;
     vm_active_e3 <= active_e2;
   end
+
+  assign vm_e3_par = vm_e3_par_q ^ par_flip_e3;
 
   // E3 ADDEND
   wire                     forward_c_e3;
@@ -438,7 +461,7 @@ module ldsp_vmac (
         vm_ctl_e3[CTL_VD_LO+:LDSP_VREG_IDX_W]
       };
       vm_perr_c <= !cm_squash &&
-                   (vm_perr_e3 || (^{vm_v_e3, vm_ctl_e3, vm_fwd_e3, vm_fwd_tag_e3, vm_e3_par_q}));
+                   (vm_perr_e3 || (^{vm_v_e3, vm_ctl_e3, vm_fwd_e3, vm_fwd_tag_e3, vm_e3_par}));
       vm_ace_c <= advance_e3 && vm_ace_e3;
       vm_aue_c <= advance_e3 && vm_aue_e3;
       vm_alane_c <= vm_alane_e3;
@@ -450,6 +473,8 @@ module ldsp_vmac (
     vm_acc_res_c  <= sum_e3;
     vm_vrd_data_q <= readout_e3;
   end
+
+  assign vm_c_par = vm_c_par_q ^ par_flip_c;
 
   // OUTPUTS
   assign vm_vrd_we_c = vm_vrd_we_q;
@@ -463,6 +488,6 @@ module ldsp_vmac (
   assign vm_aerr_lane_c = vm_alane_c;
   assign vm_aerr_syn_c = vm_asyn_c;
   assign vm_par_err_c   = vm_perr_c ||
-                          (^{vm_v_c, vm_awr_c, vm_acc_idx_q, vm_vrd_we_q, vm_vrd_idx_q, vm_c_par_q});
+                          (^{vm_v_c, vm_awr_c, vm_acc_idx_q, vm_vrd_we_q, vm_vrd_idx_q, vm_c_par});
 
 endmodule
