@@ -957,8 +957,14 @@ task automatic test_scalar_apb();
   u_apb.write(LDSP_APB_PC, 32'h1, slverr);
   check(slverr, "write to PC gave no PSLVERR");
   u_apb.expect_read(12'h018, 32'h0, 32'hffff_ffff, 1);
-  u_apb.expect_read(LDSP_APB_SCRUB_CTRL, 32'h0, 32'hffff_ffff, 1);
-  u_apb.expect_read(LDSP_APB_INJ_ARRAY, 32'h0, 32'hffff_ffff, 1);
+  u_apb.expect_read(LDSP_APB_SCRUB_CTRL, 32'h0);
+  u_apb.expect_read(LDSP_APB_SCRUB_STAT, 32'h0);
+  u_apb.expect_read(LDSP_APB_SCRUB_PASS, 32'h0);
+  u_apb.write(LDSP_APB_SCRUB_STAT, 32'h1, slverr);
+  check(slverr, "write to SCRUB_STAT gave no PSLVERR");
+  u_apb.expect_read(LDSP_APB_INJ_ARRAY, 32'h0);
+  u_apb.expect_read(LDSP_APB_INJ_ARM, 32'h0);
+  u_apb.expect_read(12'h0d4, 32'h0, 32'hffff_ffff, 1);
   u_apb.expect_read(LDSP_APB_REPLAYS, 32'h0);
 
   load_program();

@@ -29,41 +29,61 @@ module ldsp_apb_tb;
   logic [14:0] apb_boot;
   logic [2:0] apb_elog_clr;
   logic [15:0] apb_cnt_clr;
+  logic [31:0] scr_word[3];
+  logic ij_armed = 1'b0;
+  logic [3:0] ij_array = '0;
+  logic [15:0] ij_index = '0;
+  logic [71:0] ij_mask = '0;
+  logic [6:0] reg_we;  // SCRUB_CTRL, SCRUB_PASS, INJ_ARRAY, INDEX, MASK0, MASK1, ARM
 
   ldsp_apb u_apb (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .psel        (psel),
-      .penable     (penable),
-      .pwrite      (pwrite),
-      .paddr       (paddr),
-      .pwdata      (pwdata),
-      .prdata      (prdata),
-      .pready      (pready),
-      .pslverr     (pslverr),
-      .sync_irq    (sync_irq),
-      .cm_pc       (cm_pc),
-      .cm_halted   (cm_halted),
-      .cm_fatal    (cm_fatal),
-      .cm_in_entry (cm_in_entry),
-      .ec_err_irq  (ec_err_irq),
-      .ec_elog_info(ec_word[0]),
-      .ec_elog_addr(ec_word[1]),
-      .ec_elog_pc  (ec_word[2]),
-      .ec_trec_info(ec_word[3]),
-      .ec_trec_addr(ec_word[4]),
-      .ec_trec_pc  (ec_word[5]),
-      .ec_errcnt   (ec_errcnt),
-      .ec_cycles   (ec_count[0]),
-      .ec_bundles  (ec_count[1]),
-      .ec_macbusy  (ec_count[2]),
-      .ec_stalls   (ec_count[3]),
-      .ec_replays  (ec_count[4]),
-      .apb_run_req (apb_run_req),
-      .apb_halt_req(apb_halt_req),
-      .apb_boot    (apb_boot),
-      .apb_elog_clr(apb_elog_clr),
-      .apb_cnt_clr (apb_cnt_clr)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .psel            (psel),
+      .penable         (penable),
+      .pwrite          (pwrite),
+      .paddr           (paddr),
+      .pwdata          (pwdata),
+      .prdata          (prdata),
+      .pready          (pready),
+      .pslverr         (pslverr),
+      .sync_irq        (sync_irq),
+      .cm_pc           (cm_pc),
+      .cm_halted       (cm_halted),
+      .cm_fatal        (cm_fatal),
+      .cm_in_entry     (cm_in_entry),
+      .ec_err_irq      (ec_err_irq),
+      .ec_elog_info    (ec_word[0]),
+      .ec_elog_addr    (ec_word[1]),
+      .ec_elog_pc      (ec_word[2]),
+      .ec_trec_info    (ec_word[3]),
+      .ec_trec_addr    (ec_word[4]),
+      .ec_trec_pc      (ec_word[5]),
+      .ec_errcnt       (ec_errcnt),
+      .ec_cycles       (ec_count[0]),
+      .ec_bundles      (ec_count[1]),
+      .ec_macbusy      (ec_count[2]),
+      .ec_stalls       (ec_count[3]),
+      .ec_replays      (ec_count[4]),
+      .scr_ctrl        (scr_word[0]),
+      .scr_stat        (scr_word[1]),
+      .scr_pass        (scr_word[2]),
+      .ij_armed        (ij_armed),
+      .ij_array        (ij_array),
+      .ij_index        (ij_index),
+      .ij_mask         (ij_mask),
+      .apb_run_req     (apb_run_req),
+      .apb_halt_req    (apb_halt_req),
+      .apb_boot        (apb_boot),
+      .apb_elog_clr    (apb_elog_clr),
+      .apb_cnt_clr     (apb_cnt_clr),
+      .apb_scr_ctrl_we (reg_we[0]),
+      .apb_scr_pass_we (reg_we[1]),
+      .apb_inj_array_we(reg_we[2]),
+      .apb_inj_index_we(reg_we[3]),
+      .apb_inj_mask0_we(reg_we[4]),
+      .apb_inj_mask1_we(reg_we[5]),
+      .apb_inj_arm_we  (reg_we[6])
   );
 
   int errors = 0;
@@ -96,6 +116,14 @@ module ldsp_apb_tb;
       12'h088: data = ec_count[2];
       12'h08c: data = ec_count[3];
       12'h090: data = ec_count[4];
+      12'h0a0: data = scr_word[0];
+      12'h0a4: data = scr_word[1];
+      12'h0a8: data = scr_word[2];
+      12'h0c0: data = {16'd0, ij_mask[71:64], 4'd0, ij_array};
+      12'h0c4: data = {16'd0, ij_index};
+      12'h0c8: data = ij_mask[31:0];
+      12'h0cc: data = ij_mask[63:32];
+      12'h0d0: data = {31'd0, ij_armed};
       default: begin
         if (addr >= 12'h040 && addr <= 12'h064 && addr[1:0] == 2'b00) begin
           data = ec_errcnt[32*((addr-12'h040)>>2)+:32];
@@ -120,8 +148,23 @@ module ldsp_apb_tb;
     endcase
   endfunction
 
+  // Write strobe of a register held in the scrubber or injection unit.
+  function automatic logic [6:0] strobe_ref(logic [11:0] addr);
+    case (addr)
+      12'h0a0: return 7'b000_0001;
+      12'h0a8: return 7'b000_0010;
+      12'h0c0: return 7'b000_0100;
+      12'h0c4: return 7'b000_1000;
+      12'h0c8: return 7'b001_0000;
+      12'h0cc: return 7'b010_0000;
+      12'h0d0: return 7'b100_0000;
+      default: return 7'd0;
+    endcase
+  endfunction
+
   function automatic bit write_ref(logic [11:0] addr);
-    return addr == 12'h004 || addr == 12'h00c || addr == 12'h02c || clear_bit(addr) >= 0;
+    return addr == 12'h004 || addr == 12'h00c || addr == 12'h02c || clear_bit(addr) >= 0 ||
+        strobe_ref(addr) != 7'd0;
   endfunction
 
   task automatic randomize_inputs();
@@ -134,6 +177,11 @@ module ldsp_apb_tb;
     foreach (ec_word[i]) ec_word[i] = $urandom;
     foreach (ec_count[i]) ec_count[i] = $urandom;
     for (int i = 0; i < 10; i++) ec_errcnt[32*i+:32] = $urandom;
+    foreach (scr_word[i]) scr_word[i] = $urandom;
+    ij_armed = 1'($urandom);
+    ij_array = 4'($urandom);
+    ij_index = 16'($urandom);
+    ij_mask  = {$urandom, $urandom, $urandom};
   endtask
 
   // ONE TRANSFER
@@ -149,9 +197,13 @@ module ldsp_apb_tb;
     pwdata  = data;
     ok      = write ? write_ref(addr) : read_ref(addr, expected);
     if (write || !ok) expected = 32'd0;
+    #1;
+    if (reg_we !== 7'd0) fail($sformatf("register strobes %b in the setup phase", reg_we));
     @(negedge clk);
     penable = 1'b1;
     #1;
+    if (reg_we !== (write ? strobe_ref(addr) : 7'd0))
+      fail($sformatf("%s %h: register strobes %b", write ? "write" : "read", addr, reg_we));
     if (!pready) fail("PREADY low");
     if (pslverr !== !ok)
       fail($sformatf("%s %h: PSLVERR %b, expected %b", write ? "write" : "read", addr, pslverr, !ok
@@ -174,6 +226,32 @@ module ldsp_apb_tb;
     if (apb_cnt_clr !== ((write && clear_bit(addr) >= 0) ? 16'd1 << clear_bit(addr) : 16'd0))
       fail($sformatf("counter clear pulses %h after write %h", apb_cnt_clr, addr));
     if (apb_boot !== boot_ref) fail($sformatf("boot output %h, expected %h", apb_boot, boot_ref));
+  endtask
+
+  // A transfer with reset held: no response, no strobe and no pulse.
+  task automatic reset_transfer(bit write, logic [11:0] addr, logic [31:0] data);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = data;
+    @(negedge clk);
+    penable = 1'b1;
+    #1;
+    if (pslverr !== 1'b0 || prdata !== 32'd0 || !pready)
+      fail($sformatf(
+           "in reset, %s %h answered PSLVERR %b PRDATA %h",
+           write ? "write" : "read",
+           addr,
+           pslverr,
+           prdata
+           ));
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    #1;
+    if (apb_run_req || apb_halt_req || apb_elog_clr != 0 || apb_cnt_clr != 0 || apb_boot != 0)
+      fail("control output moved in reset");
   endtask
 
   initial begin
@@ -201,11 +279,28 @@ module ldsp_apb_tb;
       addr = ($urandom_range(
           9
       ) == 0) ? 12'($urandom) : 12'($urandom_range(
-          12'h0a4
+          12'h0d4
       ) & ~3);
       randomize_inputs();
       transfer(1'($urandom), addr, $urandom, ($urandom_range(3) == 0));
     end
+
+    // RESET
+    // Transfers while in reset read 0 without PSLVERR and write nothing, and
+    // a transfer that starts in the first cycle after reset is served.
+    transfer(1'b1, 12'h00c, 32'h0000_1234, 1'b1);
+    @(negedge clk);
+    rst_n = 1'b0;
+    boot_ref = '0;
+    reset_transfer(1'b1, 12'h00c, 32'h0000_4444);
+    reset_transfer(1'b0, 12'h000, 32'd0);
+    reset_transfer(1'b0, 12'h0ff, 32'd0);
+    reset_transfer(1'b1, 12'h000, 32'd1);
+    reset_transfer(1'b1, 12'h0d0, 32'd1);
+    rst_n = 1'b1;
+    transfer(1'b0, 12'h00c, 32'd0, 1'b0);
+    transfer(1'b1, 12'h0d0, 32'd1, 1'b0);
+    transfer(1'b1, 12'h008, 32'd1, 1'b1);
 
     if (errors == 0) begin
       $display("PASS");
