@@ -34,7 +34,7 @@ Status
    * - Random programs
      - written, five flavours on fixed seeds
    * - Unit testbenches
-     - fetch, lsu, vmac, secded, axi, dma, apb, common and tmr
+     - fetch, lsu, vmac, secded, axi, dma, apb, common, tmr and ctrl
    * - Kernel tests against NumPy
      - written for the FIR, dot products and the radix-4 FFT
    * - Target measurements
@@ -114,6 +114,14 @@ Top-level directed tests
    * - ``hold_mac_chain_sweep``
      - the same hold swept over a MAC chain with vector loads and over a
        MAC then read-out chain
+   * - ``ctrl_replay_srf``
+     - correctable scalar register reads replay once, the replayed bundle
+       commits eight cycles after the replay, the registers are rewritten
+       clean, and the end bundle of a single-pass inner loop replays with the
+       outer loop active
+   * - ``ctrl_replay_hold``
+     - an interrupt, the halt line and CTRL.HALT arriving during a replay
+       wait until the replayed bundle has committed
 
 Still to write: every control register through MTC and MFC.
 
@@ -164,6 +172,13 @@ Unit testbenches
      - SRAM wrapper, macro models and synchronizer
    * - ``dv/unit/tmr``
      - the triplicated store-buffer flags in the synthesized netlist
+   * - ``dv/unit/ctrl``
+     - the repair sequencer's request order, hold and merging of repeated
+       words under random grant delays and a long-held head, the scalar
+       file repair of correctable, uncorrectable and clean words, flop and
+       control-word injection behind a write, two and three control-word
+       upsets in one cycle, and error counting of scrubber, poison,
+       control-word and replay events with the clear-first rule
 
 Kernels against NumPy
 ---------------------
@@ -242,8 +257,10 @@ Corner cases of the requirements
      - Align the three requests on one word and check the final value
        against the arbiter order. Needs the scrubber.
    * - An interrupt arriving while a bundle replays
-     - Raise an enabled interrupt in the cycle after detection. It must be
-       taken only after the replayed bundle commits. Needs replay.
+     - Raise an enabled interrupt during the replay. It must be taken only
+       after the replayed bundle commits (``ctrl_replay_hold``, which raises
+       it three cycles after detection because of the checker's interrupt
+       latency limit).
 
 Review cases
 ------------

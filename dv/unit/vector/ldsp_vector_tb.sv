@@ -73,16 +73,21 @@ module ldsp_vector_tb;
   logic [2*256-1:0] vrf_wdata;
 
   ldsp_vrf u_vrf (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .vrf_raddr(vrf_raddr),
-      .vrf_rdata(vrf_rdata),
-      .vrf_rce  (vrf_rce),
-      .vrf_rue  (vrf_rue),
-      .vrf_rsyn (vrf_rsyn),
-      .vrf_we   (vrf_we),
-      .vrf_waddr(vrf_waddr),
-      .vrf_wdata(vrf_wdata)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .vrf_raddr (vrf_raddr),
+      .vrf_rdata (vrf_rdata),
+      .vrf_rce   (vrf_rce),
+      .vrf_rue   (vrf_rue),
+      .vrf_rsyn  (vrf_rsyn),
+      .vrf_we    (vrf_we),
+      .vrf_waddr (vrf_waddr),
+      .vrf_wdata (vrf_wdata),
+      .rp_vrf_req(1'b0),
+      .rp_vrf_idx(7'd0),
+      .ij_fire   (1'b0),
+      .ij_index  (16'd0),
+      .ij_mask   (39'd0)
   );
 
   int errors;

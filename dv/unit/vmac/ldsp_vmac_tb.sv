@@ -79,16 +79,21 @@ module ldsp_vmac_tb;
   );
 
   ldsp_acc u_acc (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .acc_raddr(vm_acc_raddr_e2),
-      .acc_rdata(acc_rdata),
-      .acc_rce  (acc_rce),
-      .acc_rue  (acc_rue),
-      .acc_rsyn (acc_rsyn),
-      .acc_we   (vm_acc_we_c),
-      .acc_waddr(vm_acc_idx_c),
-      .acc_wdata(vm_acc_data_c)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .acc_raddr (vm_acc_raddr_e2),
+      .acc_rdata (acc_rdata),
+      .acc_rce   (acc_rce),
+      .acc_rue   (acc_rue),
+      .acc_rsyn  (acc_rsyn),
+      .acc_we    (vm_acc_we_c),
+      .acc_waddr (vm_acc_idx_c),
+      .acc_wdata (vm_acc_data_c),
+      .rp_acc_req(1'b0),
+      .rp_acc_idx(6'd0),
+      .ij_fire   (1'b0),
+      .ij_index  (16'd0),
+      .ij_mask   (47'd0)
   );
 
   // REFERENCE MODEL
