@@ -76,9 +76,9 @@ module ldsp_repair (
   wire push = new_tcm && !head_same && !tail_same;
   wire pop = (rp_dt_req && dt_rp_gnt) || (rp_pt_req && pt_rp_gnt);
 
-  // Slot the new entry lands in after this cycle's pop
+  // Entries left after this cycle's pop, and where a new one lands
   wire tail_left = entry_v_q[1] && !pop;
-  wire head_left = entry_v_q[0] && !pop || entry_v_q[1];
+  wire head_left = (entry_v_q[0] && !pop) || entry_v_q[1];
   wire push_head = push && !head_left;
   wire push_tail = push && head_left && !tail_left;
 

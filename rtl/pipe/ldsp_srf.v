@@ -37,10 +37,12 @@ module ldsp_srf (
   // The repair borrows read port 0 in the cycle after a replay, when R is
   // empty. Its select comes from a flop, so the read path gains one mux level.
   wire [4:0] port0_addr = rp_srf_req ? rp_srf_idx : srf_raddr[4:0];
+
   // Only port 0 writes its corrected check bits back, for the repair.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [LDSP_CHK32_W*NREAD-1:0] read_check;
   /* verilator lint_on UNUSEDSIGNAL */
+
   wire repair_we = rp_srf_req && srf_rce[0] && !srf_rue[0];
   wire [CODE_W-1:0] repair_code = {read_check[LDSP_CHK32_W-1:0], srf_rdata[LDSP_XLEN-1:0]};
 

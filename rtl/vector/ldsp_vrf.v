@@ -43,10 +43,12 @@ module ldsp_vrf (
   // empty, and picks its granule from the port's eight decoders.
   wire [LDSP_VREG_IDX_W-1:0] port0_addr = rp_vrf_req ? rp_vrf_idx[6:3] :
       vrf_raddr[LDSP_VREG_IDX_W-1:0];
+
   // Only port 0 writes its corrected check bits back, for the repair.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [READ_PORTS*LDSP_GRANULES*LDSP_CHK32_W-1:0] read_check;
   /* verilator lint_on UNUSEDSIGNAL */
+
   wire [2:0] repair_gran = rp_vrf_idx[2:0];
   wire [LDSP_GRANULES-1:0] port0_ce = vrf_rce[LDSP_GRANULES-1:0];
   wire [LDSP_GRANULES-1:0] port0_ue = vrf_rue[LDSP_GRANULES-1:0];
