@@ -348,8 +348,9 @@ module ldsp_commit (
   // back to C, so the replay cannot be overtaken.
   wire ctrl_fatal = cr_ue && !fatal_q;
   wire take_refetch = bundle && !ctrl_fatal && refetch;
-  wire take_replay = bundle && !ctrl_fatal && !refetch && ecc_replay;
-  wire take_exc = bundle && !ctrl_fatal && !refetch && exception && !ecc_replay;
+  wire take_error = bundle && !ctrl_fatal && !refetch && exception;
+  wire take_replay = take_error && ecc_replay;
+  wire take_exc = take_error && !ecc_replay;
   wire quiet = !ctrl_fatal && !(bundle && (refetch || exception));
   wire halt_act = halt_req && !replay_busy;
   wire irq_act = irq_pending && !replay_busy;
@@ -362,8 +363,9 @@ module ldsp_commit (
   wire serialize = commit && (sc_mtc_c || sc_rft_c || sc_halt_c);
   wire halt_now = take_halt || (commit && sc_halt_c) || enter_fatal;
 
+  // The squash does not wait for the choice between replay and trap.
   assign cm_commit_c = commit;
-  assign cm_squash = halted_q || take_refetch || take_replay || trap_entry || halt_now || serialize;
+  assign cm_squash   = halted_q || take_refetch || take_error || take_irq || halt_now || serialize;
   assign cm_fetch_en = running;
 
   // SUCCESSOR AND LOOP RULE
