@@ -109,7 +109,8 @@ failing case with it.
        halt hold waits for a commit that never comes.
      - medium
      - The hold ends when the replayed bundle commits or traps.
-     - ``model/ldsp_pipeline.m``, no test yet (replay not built)
+     - ``model/ldsp_pipeline.m``, ``ctrl_replay_hold``, the hold assertions
+       of ``dv/bind/ldsp_repair_sva.sv``
    * - DR-12
      - A DMA beat can lose every cycle to a promoted drain, and loop-back
        redirects can starve DMA on the program TCM, breaking the 16-cycle
