@@ -18,9 +18,10 @@ Features not built
 - The error-injection registers (0x0c0 to 0x0d0, PSLVERR) and the parity
   injection control. The testbench flips bits by hierarchical access instead.
   The fetch buffer has no injection port.
-- A DMA read that finds a correctable word returns corrected data and logs it,
-  but no rewrite of the word is scheduled, because that rewrite belongs to the
-  scrubber.
+- The data TCM's repair, injection and scrubber ports are built but tied off
+  at the top level, because the repair sequencer, the injection registers and
+  the scrubber that drive them are not built. The store-buffer injection
+  port of the load-store unit is tied off likewise.
 - The ``formal`` and ``coverage`` make targets. No SymbiYosys proof of commit
   atomicity, replay progress or the bank-arbiter bound exists yet, and line,
   branch and cover-point coverage is not collected.
@@ -54,9 +55,16 @@ Weaknesses found
 - A continuous stream of partial DMA writes to one program TCM bank holds off
   redirect fetches for as long as it lasts, because a read-modify-write that
   holds the bank ranks above every fetch. Found by reading the arbiter.
-- If two store-buffer drains in a row each find two poisoned words, one
-  poison event can be lost from the log (the words are still written with the
-  poison code). Found by reading the drain path.
+- The data TCM reports drain poison in two event slots per cycle, but error
+  control still takes one. The top level passes the first active slot, so
+  when one drain poisons two words the second event is missing from ERRCNT
+  and ELOG (both words are still written with the poison code). This ends
+  when error control takes both slots.
+- A DMA beat waits past the specification's 16 cycles if five or more
+  repairs and injections land on its two banks while it waits. The repair
+  sequencer, the DMA-read rewrite and the scrubber's fix give at most one
+  each per bank, so only a software stream of injections at one bank can
+  cause it. Found by reading the arbiter.
 - A correctable upset in two control words in the same cycle is corrected in
   both but logged once.
 - Yosys flattens the ``ldsp_tmr_reg`` wrapper, so the three copies of each

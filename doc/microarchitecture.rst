@@ -133,6 +133,19 @@ discarded on a squash.
   corrected at drain. An entry whose address syndrome is not zero counts as
   overlapping every access, so a flipped address bit cannot let a younger
   load miss it.
+* The data words of the head entry are decoded on their way to the bank. A
+  correctable word is written corrected. An uncorrectable word gets the check
+  bits encode(data) XOR P, so a full word is written as poison and the bank's
+  merge poisons a partial one. An entry whose address and mask word is
+  uncorrectable is dropped without a write, because its target is unknown.
+* One event per drained entry reports every error found in it (array STBUF,
+  source DRAIN, the entry index), uncorrectable if any of its words is. The
+  syndrome is that of the address and mask word when it failed, and
+  otherwise that of the first failing data word. Data slots past the entry's
+  word count are not checked, because they are never written.
+* An injection (``ij_sb_fire``) flips bits of one stored word after any
+  allocation of the same cycle. Field 9 is the address and mask word, fields
+  0 to 8 the data words.
 * The valid and committed flags and the buffer pointers are triplicated and
   voted. The three copies sit in a kept wrapper (``ldsp_tmr_reg``) so that
   synthesis cannot merge them.
@@ -152,7 +165,9 @@ Bank and port arbitration
 Each data TCM bank grants one requester per cycle:
 
 #. a read-modify-write already holding the bank,
-#. a repair sequence,
+#. a repair, from the repair sequencer first, then the rewrite of a word that
+   a DMA read found correctable, then the scrubber's fix,
+#. an injection,
 #. a DMA beat that lost the bank in the previous cycle,
 #. the store drain when the buffer is full or its oldest committed entry has
    waited eight cycles,
@@ -162,7 +177,83 @@ Each data TCM bank grants one requester per cycle:
 #. the scrubber.
 
 The core access and the drain are granted whole or not at all. A DMA beat
-therefore loses a bank at most once to the core or the drain.
+therefore loses a bank at most once to the core or the drain. Repairs,
+injections and scrubber reads use one bank each, so several of them can be
+granted in one cycle on different banks.
+
+A repair or an injection reads the word in the cycle of its grant, holds the
+bank for the next two cycles and writes in the second of them. A repair
+writes ``{check, data}`` as corrected by the decoder, and only when that read
+was correctable. An injection writes the raw word XOR its mask. A scrubber
+read, like a DMA read, returns its result two cycles after the grant.
+
+The two internal repair clients keep one slot per bank, each holding a row.
+A DMA read that finds a correctable word fills the slot of that word's bank,
+and a scrubber read that finds one fills the scrubber's slot. A slot requests
+its bank at the repair rank from the next cycle and is freed by its grant. To
+avoid losing a finding, a requester is held off when a slot it may fill is
+busy:
+
+* A DMA read is not granted while one of its two banks has a rewrite pending
+  for another row, or while a DMA read of the same bank pair and another row
+  is still in flight. A finding on the row that a slot already holds needs no
+  second repair.
+* A scrubber read is not granted while its bank's fix is pending or while a
+  scrubber read of the same bank is in flight.
+
+Every correctable word found by a DMA read or the scrubber is therefore
+rewritten, and no slot ever holds two words. A DMA read held off this way
+counts as a loss and ranks as a retry in the next cycle. A beat waits at most
+two cycles for a read-modify-write that already holds a bank, and each
+repair or injection granted on one of its banks while it waits adds three
+cycles. The repair sequencer and the injection register issue one request at
+a time, and each bank holds at most one rewrite and one scrubber fix. A beat
+can therefore pass 16 cycles only when five or more repairs and injections
+land on its two banks during one wait.
+
+The drain reports words it poisons in two event slots per cycle
+(``dt_poison_ev[1:0]``), the lowest and the highest bank of the drain. A
+drain has at most two partial words, so no poison event is dropped. A word
+that the store buffer has already poisoned (syndrome exactly P) raises no
+second event here.
+
+The ports of the data TCM for these requesters are listed below. Each
+request is held until its grant.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``rp_dt_req``, ``rp_dt_bank``, ``rp_dt_row``
+     - 1, 4, 10
+     - repair request from the repair sequencer
+   * - ``dt_rp_gnt``
+     - 1
+     - repair granted, the word is written two cycles later if correctable
+   * - ``ij_dt_req``, ``ij_dt_bank``, ``ij_dt_row``, ``ij_dt_mask``
+     - 1, 4, 10, 39
+     - injection request, mask bits 38:32 flip the check bits
+   * - ``dt_ij_gnt``
+     - 1
+     - injection granted, the flipped word is written two cycles later
+   * - ``scr_dt_req``, ``scr_dt_bank``, ``scr_dt_row``
+     - 1, 4, 10
+     - scrubber read request
+   * - ``dt_scr_gnt``
+     - 1
+     - scrubber read granted
+   * - ``dt_scr_rsp``, ``dt_scr_ce``, ``dt_scr_ue``, ``dt_scr_syn``
+     - 1, 1, 1, 7
+     - scrubber read result, two cycles after the grant
+   * - ``dt_poison_ev``, ``dt_poison_addr``, ``dt_poison_syn``
+     - 2, 32, 14
+     - drain poison events, slot k in bits [16k+:16] and [7k+:7]
+   * - ``ij_sb_fire``, ``ij_index``, ``ij_mask``
+     - 1, 16, 39
+     - store-buffer injection at the load-store unit, index entry * 16 + field
 
 Each program TCM bank (even and odd lines) grants:
 
@@ -180,9 +271,9 @@ Each program TCM bank (even and odd lines) grants:
 The replay's fetch ranks above the repair because a repair first would push a
 replay past its cycle budget. DMA and the scrubber stay off the program TCM
 from the start of a replay until the replayed bundle's lines are in. An
-injection ranks directly below the repair on both TCMs. A redirect fetch that
-has waited three cycles ranks directly below the injection, so a stream of
-partial DMA writes cannot hold it off.
+injection ranks directly below the repair on the program TCM too. A redirect
+fetch that has waited three cycles ranks directly below the injection, so a
+stream of partial DMA writes cannot hold it off.
 
 Fetch and loop counts
 ---------------------
@@ -284,8 +375,9 @@ error. The count clears when a bundle commits or traps.
 
 The sequencer handles one repair at a time. The data TCM has three repair
 clients, served in this order: the replay, the rewrite of a correctable word
-found by a DMA read, and the scrubber's fix. A repair never carries data from
-the original read, so a write that reached the word in between is kept.
+found by a DMA read, and the scrubber's fix. The last two keep a slot per
+bank (see Bank and port arbitration). A repair never carries data from the
+original read, so a write that reached the word in between is kept.
 
 Injection uses the same bank paths. A TCM injection is a read-modify-write
 that writes the raw word with the masked bits flipped, at the rank below the
@@ -422,7 +514,8 @@ synthesis.
    * - DMA beat waiting for a bank
      - about 4 cycles (specification's limit 16)
      - a beat loses at most once to the core or the drain, then waits only
-       for a read-modify-write holding the bank or a repair
+       for a read-modify-write holding the bank, a repair or an injection,
+       3 cycles each
    * - MAC-slot use in the 32-tap complex FIR
      - 97 % (specification's target 85 %)
      - 64 output blocks of 64 MAC operations and two read-outs, with loads

@@ -148,7 +148,12 @@ Unit testbenches
      - vector accesses at every offset, scalar sizes, overlap holds, a full
        store buffer, exceptions, AGU modes, read errors, store-buffer entry
        upsets and parity, poison from DMA, random traffic with DMA and
-       upsets, and the longest DMA wait against 16 cycles
+       upsets, and the longest DMA wait against 16 cycles. Driven directly
+       at the data TCM ports: repairs of correctable, clean and
+       uncorrectable words, a DMA write between the finding and the repair,
+       the rewrite after DMA reads, one- and two-bit injections, scrubber
+       reads one at a time and back to back, two drains that each poison two
+       words, and store-buffer injection into data and address words
    * - ``dv/unit/vmac``
      - read-out rounding, accumulate saturation, back-to-back chains, random
        operations with E1 holds and squashes, accumulator read errors,
@@ -157,7 +162,8 @@ Unit testbenches
      - the codec for K = 32, 40 and 64
    * - ``dv/unit/axi``, ``dv/unit/dma``
      - bursts of every type and size, strobes, DECERR and SLVERR, error
-       events, backpressure, throughput and reset in mid-burst
+       events, the rewrite of a word that a DMA read found correctable,
+       backpressure, throughput and reset in mid-burst
    * - ``dv/unit/apb``
      - the register map, access types and PSLVERR
    * - ``dv/unit/common``
@@ -231,8 +237,10 @@ Corner cases of the requirements
        halfword, whose first and last words are partial and lie in two
        banks. One of them is made uncorrectable after the store's check read.
        That word is written with poison and the other normally, ERRIRQ is set
-       and the log names the poisoned word. Not
-       written yet at top level (``mem_ecc`` covers the check read).
+       and the log names the poisoned word. ``dv/unit/lsu`` covers it with
+       the upset made after the check read, and with the word uncorrectable
+       before the store (the store traps and writes nothing). Not written
+       yet at top level (``mem_ecc`` covers the check read).
    * - A second upset during a replay
      - Flip a second bit in the same word between detection and the repair
        read. The bundle must trap with cause ECC and the hold on interrupts
@@ -240,7 +248,9 @@ Corner cases of the requirements
    * - The scrubber, a DMA write and a draining store on one bank word in the
        same cycle
      - Align the three requests on one word and check the final value
-       against the arbiter order. Needs the scrubber.
+       against the arbiter order. ``dv/unit/lsu`` drives the scrubber port
+       itself and checks the grant order (DMA retry, drain, scrubber) and
+       the merged word. The top-level test needs the scrubber.
    * - An interrupt arriving while a bundle replays
      - Raise an enabled interrupt in the cycle after detection. It must be
        taken only after the replayed bundle commits. Needs replay.

@@ -419,6 +419,7 @@ task automatic run_tests();
   test_double_poison();
   test_straddle();
   test_stbuf_inject();
+  test_three_way();
   test_parity();
   test_drain_starve();
   test_dma_against_drains();
@@ -739,5 +740,53 @@ task automatic test_stbuf_inject();
   inject_entry(entry, 2, 39'd1 << 5);
   drain_all();
   if (sb_expect.size() != 0) fail("no store buffer event for an injection at allocation");
+  bubble_percent = 20;
+endtask
+
+// SCRUBBER, DMA WRITE AND DRAIN ON ONE WORD IN ONE CYCLE
+// An injection with an empty mask holds the word's bank while the drain and
+// a DMA write queue up, so the DMA beat, now a retry, the drain and the
+// scrubber all ask for the bank in the cycle the hold ends. The DMA beat goes
+// first, the drain merges its byte into the DMA word, and the scrubber reads
+// last and finds the word clean.
+task automatic test_three_way();
+  int word = 32'h5f04 >> 2;
+  int id;
+  int order[$];
+  logic [63:0] dma_data = {$urandom, $urandom};
+  op_t o;
+  drain_all();
+  bubble_percent = 0;
+  o = make_op(LDSP_LS_SB, word * 4 + 1, random_data());
+  id = next_id;
+  push(o);
+  while (!(c_v && c_op.id == id)) @(negedge clk);
+  // The store has passed its check read, so the model keeps the word clean.
+  inject_flip(word, 17);
+  word_state[word] = 0;
+  dma_directed.push_back('{1, 13'(word >> 1), dma_data, 8'hf0});
+  fork
+    request_injection((32'h5f44 >> 2), 39'd0);
+    begin
+      repeat (2) @(negedge clk);
+      request_scrub(word);
+    end
+    begin
+      for (int cycle = 0; cycle < 20; cycle++) begin
+        @(posedge clk);
+        if (dt_dma_gnt && u_dtcm.dma_mask[1]) order.push_back(1);
+        if (dt_drn_gnt && ls_drn_bank[1]) order.push_back(2);
+        if (dt_scr_gnt && scr_dt_bank == 4'd1) order.push_back(3);
+      end
+    end
+  join
+  wait_dma_idle();
+  drain_all();
+  if (order.size() != 3 || order[0] != 1 || order[1] != 2 || order[2] != 3)
+    fail($sformatf("DMA, drain and scrubber granted in order %p", order));
+  model[word*4+1] = o.data[7:0];
+  if (bd_read(word) !== ref_encode(model_word(word)))
+    fail($sformatf("three-way word is %h, expected %h", bd_read(word), ref_encode(model_word(word))));
+  word_state[word] = 0;
   bubble_percent = 20;
 endtask
