@@ -19,9 +19,10 @@ Features not built
 - The error-injection registers (0x0c0 to 0x0d0, PSLVERR) and the parity
   injection control. The testbench flips bits by hierarchical access instead.
   The fetch buffer has no injection port.
-- A DMA read that finds a correctable word returns corrected data and logs it,
-  but no rewrite of the word is scheduled, because that rewrite belongs to the
-  scrubber.
+- The data TCM's repair, injection and scrubber ports are built but tied off
+  at the top level, because the repair sequencer, the injection registers and
+  the scrubber that drive them are not built. The store-buffer injection
+  port of the load-store unit is tied off likewise.
 - The ``formal`` and ``coverage`` make targets. No SymbiYosys proof of commit
   atomicity, replay progress or the bank-arbiter bound exists yet, and line,
   branch and cover-point coverage is not collected.
@@ -63,9 +64,6 @@ Weaknesses found
 - A continuous stream of partial DMA writes to one program TCM bank holds off
   redirect fetches for as long as it lasts, because a read-modify-write that
   holds the bank ranks above every fetch. Found by reading the arbiter.
-- If two store-buffer drains in a row each find two poisoned words, one
-  poison event can be lost from the log (the words are still written with the
-  poison code). Found by reading the drain path.
 - Of the committed control words, two failing words are reported and
   corrected per cycle. A third waits a cycle, and if a commit overwrites it
   in that cycle its upset is never counted. Found by reading the design.
@@ -74,6 +72,11 @@ Weaknesses found
   to eight cycles, so an interrupt raised at the start of a replay would be
   reported. ``ctrl_replay_hold`` raises its interrupt three cycles after the
   replay for this reason.
+- A DMA beat waits past the specification's 16 cycles if five or more
+  repairs and injections land on its two banks while it waits. The repair
+  sequencer, the DMA-read rewrite and the scrubber's fix give at most one
+  each per bank, so only a software stream of injections at one bank can
+  cause it. Found by reading the arbiter.
 - Yosys flattens the ``ldsp_tmr_reg`` wrapper, so the three copies of each
   store-buffer flag survive synthesis only through the ``keep`` attributes on
   the registers and their processes. ``dv/unit/tmr`` checks this on the
