@@ -42,7 +42,8 @@ failing case with it.
      - high
      - Every program TCM read-modify-write holds the bank from read to
        write, and the scrubber writes only a word it found correctable.
-     - ``model/ldsp_bankword.m``, no test yet (scrubber not built)
+     - ``model/ldsp_bankword.m``, ``dv/unit/fetch`` (program TCM fix path,
+       the scrubber itself not built)
    * - DR-4
      - Back-to-back odd-halfword vector stores drain at one per three cycles
        but arrive at one per cycle, and the store buffer overflows.
@@ -76,7 +77,8 @@ failing case with it.
      - A repair re-reads, corrects and writes while holding the bank, and
        writes only if the re-read is still correctable. Kept data is never
        written, and a read replaced by a forward raises no error.
-     - ``model/ldsp_bankword.m``, no test yet (repair not built)
+     - ``model/ldsp_bankword.m``, ``dv/unit/fetch`` (program TCM repair and
+       DMA-read rewrite)
    * - DR-8
      - A flipped address bit in a committed store-buffer entry lets a
        younger load to the original address miss the overlap and read the
@@ -103,7 +105,7 @@ failing case with it.
      - Refetch at t + 1, the fetch buffer substitutes the corrected word,
        the repair follows, and DMA and the scrubber stay off the port until
        the replayed lines are in.
-     - no test yet (replay not built)
+     - ``dv/unit/fetch`` (commit modelled in the testbench)
    * - DR-11
      - A second upset makes the replayed bundle trap, and the interrupt and
        halt hold waits for a commit that never comes.
@@ -156,7 +158,7 @@ failing case with it.
      - medium
      - The replay's redirect fetch ranks above the repair, which starts after
        that fetch is granted.
-     - ``model/ldsp_bankword.m``, no test yet (replay not built)
+     - ``model/ldsp_bankword.m``, ``dv/unit/fetch``
    * - DR-18
      - A later logged event overwrites the record of an uncorrectable trap
        before software reads it.

@@ -608,9 +608,13 @@ and the scrubber. The outcomes seen at the ports follow.
        redirect fetch, then a repair, an injection, a redirect fetch that has
        waited three cycles, a DMA beat that lost twice, a redirect fetch, a
        DMA beat that lost once, a sequential fetch, a fresh DMA beat and the
-       scrubber. While a replay refetches, DMA waits for the replayed
-       bundle's lines. A stream of partial DMA writes therefore delays a
-       redirect fetch by at most five cycles.
+       scrubber. A read-modify-write needs the bank only for its read and
+       its write, and fetch may read the bank in the cycle between them.
+       While a replay refetches, DMA waits for the replayed bundle's lines.
+       A stream of partial DMA writes delays a redirect fetch by at most
+       three cycles (the writes of the two beats granted just before it, then
+       the grant of the next beat), because only a beat that has lost twice
+       can take a bank from a waiting redirect.
    * - An injection and any other access on its target word
      - The injection reads the stored code word, flips the masked bits and
        writes it back while holding the bank (TCMs), or flips the bits after

@@ -11,16 +11,22 @@ Features not built
 
 - Replay and repair of correctable errors. A correctable error in a fetched
   word, a register file, an accumulator or a data read takes the precise trap
-  path (cause ECC) and is logged as correctable. The rules for replay are in
-  the specification but no RTL implements them.
+  path (cause ECC) and is logged as correctable. Commit does not raise
+  ``cm_replay`` yet. The program TCM and fetch side (replay fetch, the
+  corrected-word substitution and the ``rp_pt`` repair port) is built and
+  tested in ``dv/unit/fetch``, and its commit-side ports are tied off at the
+  top.
 - The background scrubber for both TCMs. Its APB registers (0x0a0 and 0x0a4)
-  answer PSLVERR and the bank arbiters have its request port tied off.
+  answer PSLVERR and the bank arbiters have its request port tied off. The
+  program TCM serves scrub reads and fixes correctable words they find, which
+  ``dv/unit/fetch`` drives directly.
 - The error-injection registers (0x0c0 to 0x0d0, PSLVERR) and the parity
   injection control. The testbench flips bits by hierarchical access instead.
-  The fetch buffer has no injection port.
-- A DMA read that finds a correctable word returns corrected data and logs it,
-  but no rewrite of the word is scheduled, because that rewrite belongs to the
-  scrubber.
+  The program TCM and fetch-buffer injection ports exist but are tied off at
+  the top.
+- A DMA read that finds a correctable data TCM word returns corrected data
+  and logs it, but no rewrite of the word is scheduled yet. The program TCM
+  rewrites such a word.
 - The ``formal`` and ``coverage`` make targets. No SymbiYosys proof of commit
   atomicity, replay progress or the bank-arbiter bound exists yet, and line,
   branch and cover-point coverage is not collected.
@@ -28,8 +34,11 @@ Features not built
 Targets not met or not measured
 -------------------------------
 
-- The cost of a single correctable error (12 cycles at most) is not measured,
-  because replay is not built.
+- The cost of a single correctable error (12 cycles at most) is not measured
+  at top level, because commit does not replay yet. ``make test-unit``
+  measures the fetch side in ``dv/unit/fetch`` with commit modelled in the
+  testbench: at most 10 cycles for a fetched word, counting the bundles after
+  the replayed one.
 - The upset campaign (10,000 single-bit upsets, 99.5 % corrected and logged,
   every other one trapped) has not been run. Directed upset tests exist for
   the scalar file, fetched words, control registers, loop counts, parity
@@ -51,9 +60,18 @@ No test of ``dv/tests/ldsp_tests.list`` or ``dv/unit`` failed in the last
 Weaknesses found
 ----------------
 
-- A continuous stream of partial DMA writes to one program TCM bank holds off
-  redirect fetches for as long as it lasts, because a read-modify-write that
-  holds the bank ranks above every fetch. Found by reading the arbiter.
+- The 16-cycle DMA bound on the program TCM holds with at most one queued
+  repair besides the replay's. The DMA-read rewrite and scrubber fix FIFOs
+  hold up to three words each and rank above DMA, so several correctable
+  words found in a row on one bank can add three cycles each to a beat's
+  wait. Found by reading the arbiter.
+- Fetch keeps the corrected copy of one fetched word. If a younger bundle
+  finds another correctable word before the older one's replay, the kept
+  word is replaced, and the replayed bundle finds its error again and
+  replays a second time. Found by reading.
+- ``cm_replay`` keeps DMA, scrub, repair and injection grants off the program
+  TCM in its own cycle, so the commit decision reaches the bank addresses and
+  enables in the same cycle. This path has not been timed.
 - If two store-buffer drains in a row each find two poisoned words, one
   poison event can be lost from the log (the words are still written with the
   poison code). Found by reading the drain path.
@@ -63,7 +81,7 @@ Weaknesses found
   store-buffer flag survive synthesis only through the ``keep`` attributes on
   the registers and their processes. ``dv/unit/tmr`` checks this on the
   generic netlist. The same check on the SG13G2 netlist has not been run.
-- Two of the 29 mutants are waived, each with its reason in
+- Two of the 28 mutants are waived, each with its reason in
   ``dv/mutants/mutants.tsv``: a reset value that the first issued bundle
   overwrites before anything reads it, and a parity flag that is only wrong in
   the cycle after reset when no bundle is in C.

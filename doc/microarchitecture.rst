@@ -170,6 +170,8 @@ Each program TCM bank (even and odd lines) grants:
 #. the redirect fetch of a replay,
 #. a repair sequence, which starts only after the replay's redirect fetch has
    been granted,
+#. an injection,
+#. a redirect fetch that has been refused three times,
 #. a DMA beat that lost twice,
 #. a redirect fetch,
 #. a DMA beat that lost once,
@@ -178,11 +180,31 @@ Each program TCM bank (even and odd lines) grants:
 #. the scrubber.
 
 The replay's fetch ranks above the repair because a repair first would push a
-replay past its cycle budget. DMA and the scrubber stay off the program TCM
-from the start of a replay until the replayed bundle's lines are in. An
-injection ranks directly below the repair on both TCMs. A redirect fetch that
-has waited three cycles ranks directly below the injection, so a stream of
-partial DMA writes cannot hold it off.
+replay past its cycle budget. DMA, the scrubber, repairs and injections stay
+off the program TCM from the start of a replay (``cm_replay``) until the
+replay's two-line read is granted, so that read waits at most for a
+read-modify-write granted in the cycle before. A two-line read needs both
+banks, and while it waits it keeps DMA beats ranked below it off both.
+
+A read-modify-write (a partial DMA write, a repair or an injection) reads its
+bank, leaves it idle for a cycle and writes it two cycles after the grant.
+Fetch may read the bank in the idle cycle, because a read cannot land between
+the read and the write. Every other requester waits for the write. While a
+redirect waits, a DMA beat is granted only when it has lost twice, and the
+port presents one beat at a time. A stream of partial DMA writes therefore
+refuses a redirect for at most three cycles: the writes of the two beats
+granted just before it, then the grant of the next beat. A redirect that
+has been refused three times ranks above every DMA beat, so from then on it
+waits only for held writes, repairs and injections.
+
+All requesters other than fetch share one response pipe, so only one of them
+is granted per cycle. The pipe returns DMA and scrub read data two cycles
+after the grant, and it writes a read-modify-write from its second stage. The
+repair has three clients, served in this order: the ``rp_pt`` port of the
+repair sequencer, the rewrite of a correctable word found by a DMA read, and
+the scrubber's fix. The last two queue word addresses in three-entry FIFOs.
+A DMA read and a scrub read are not granted while their own FIFO holds an
+entry, so the two reads still in the pipe always find room.
 
 Fetch and loop counts
 ---------------------
@@ -192,7 +214,10 @@ and the next one in the same cycle from the even and odd banks, so a bundle
 that crosses a line costs nothing extra. The fetch buffer holds four lines
 with their check bits, and the aligner extracts the bundle at its PC across
 a line boundary. If the aligner's PC is neither in the buffer nor in flight,
-fetch restarts at the aligner's PC, so fetch can never hang.
+fetch restarts at the aligner's PC, so fetch can never hang. A fetch-buffer
+injection (``ij_fbuf_fire``, ``ij_index`` = entry * 2 + word) flips the
+stored code word after any capture of the same cycle, so the bundle that
+reads it finds the error in D.
 
 Four copies of each loop count exist, because fetch runs ahead of the
 pipeline:
@@ -266,12 +291,17 @@ repairing the word and fetching the bundle again.
   is held, so it always reads the repaired word.
 * Program TCM (from t + 1): the repair of a fetched word ranks below the
   replay's redirect fetch and starts once that fetch has been granted. The
-  fetch unit keeps the raw and the corrected code word of the last fetched
-  word that D found correctable, with its address. When the replay fetch
-  brings in that word unchanged, the corrected word is written into the
-  fetch buffer instead, so the replay does not wait for the repair. DMA and
-  the scrubber stay off the program TCM from t until the replayed bundle's
-  lines are in the fetch buffer.
+  fetch unit decodes the code words of every bundle that D takes and keeps
+  the raw and the corrected code word of the first failing word, with its
+  address, when that word is correctable. A replay whose logged word
+  (``cm_rep_array`` PTCM, ``cm_rep_addr``) is the kept word arms it. From
+  then on, a fetched copy that still equals the kept raw word is written
+  into the fetch buffer corrected, so the replay does not wait for the
+  repair, and a loop body fetched again before the repair lands is
+  corrected in the same way. The F2 path gains only the 72-bit compare with
+  the kept raw word and one mux, in parallel with the line swap. DMA and the
+  scrubber stay off the program TCM from t until the replay's lines are
+  read.
 * Cycle t + 8: the replayed bundle reaches C. Absent new upsets it commits,
   and the hold ends. If a repair found the word uncorrectable (a second
   upset), the replayed read is uncorrectable too, the bundle traps, and the
@@ -418,7 +448,9 @@ synthesis.
    * - Correctable error on any read
      - 8 cycles (specification's limit 12)
      - detected at t, refetch at t + 1, replayed bundle in C at t + 8. A
-       read-modify-write already holding a bank can add up to 3
+       read-modify-write granted at t - 1 delays the refetch to t + 2. The
+       repair and DMA beats held back by the replay can then delay the
+       bundles after the replayed one by a few cycles
    * - DMA beat waiting for a bank
      - about 4 cycles (specification's limit 16)
      - a beat loses at most once to the core or the drain, then waits only

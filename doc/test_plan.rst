@@ -143,7 +143,11 @@ Unit testbenches
      - sequential streams, branches, loops and nested loops, transfers in a
        loop body, a squash at every cycle of a loop run, wrap at the top of
        the program TCM, straddling bundles, random streams, DMA traffic and
-       planted bit flips
+       planted bit flips, replay of a fetched word with substitution of the
+       corrected word (line-crossing bundles, loop bodies, a partial DMA
+       write holding a bank at the replay), program TCM repair, DMA-read
+       rewrite, injection into the program TCM and the fetch buffer, scrub
+       reads, and a partial DMA stream against redirects
    * - ``dv/unit/lsu``
      - vector accesses at every offset, scalar sizes, overlap holds, a full
        store buffer, exceptions, AGU modes, read errors, store-buffer entry
@@ -185,7 +189,11 @@ specification's limit.
   against 85 % (``kernel_fir``).
 * Cost of one correctable error on each kind of read (each array, a fetched
   word in a line-crossing bundle, under DMA traffic to the same TCM), against
-  12 cycles. It needs replay. Until then correctable errors trap.
+  12 cycles. At unit level ``dv/unit/fetch`` measures it for fetched words,
+  counting the bundles after the replayed one. The top-level measurement
+  needs replay in commit. Until then correctable errors trap.
+* The longest refusal of a redirect fetch under a stream of partial DMA
+  writes, against three cycles (``dv/unit/fetch``).
 * DMA wait under continuous unaligned vector loads and stores against 16
   cycles, and the sustained rate against 128 MB/s (``dma_wait``, and at
   unit level ``dv/unit/lsu`` and ``dv/unit/axi``).
@@ -266,8 +274,8 @@ six cases found after the first review get these directed tests:
   ``scalar_loop_exit`` and the transfers in a loop body of
   ``dv/unit/fetch``).
 * Replay against a program TCM repair: a correctable error in a fetched word
-  with a DMA partial write to the same bank, measuring the replay cost.
-  Needs replay.
+  with a DMA partial write to the same bank, measuring the replay cost
+  (``dv/unit/fetch``, with the commit side modelled in the testbench).
 * Trap record: an uncorrectable trap followed by a logged DMA read of a
   poisoned word before the handler reads TREC. TREC must still hold the trap
   (``review_trap_record``).
@@ -301,7 +309,7 @@ directed test, so that the RTL is shown to follow the rule that replaced it.
    * - A program TCM repair ranked above the replay fetch delays it by two
        cycles.
      - Fetched-word correctable error while a DMA partial write holds the
-       program TCM bank, measuring the replay cost. Needs replay.
+       program TCM bank, measuring the replay cost (``dv/unit/fetch``).
    * - An E1 operand without recapture loses a load result that commits
        while the consumer holds.
      - Load, then a consumer of its result in the next bundle, with a DMA

@@ -43,7 +43,7 @@ module ldsp_ptcm_sva (
   localparam logic [2:0] OpRepair = 3'd4;
   localparam logic [2:0] OpInject = 3'd5;
   localparam int DmaBound = 16;
-  localparam int RedirectBound = 2;
+  localparam int RedirectBound = 3;
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
     logic [6:0] users;
@@ -185,7 +185,7 @@ module ldsp_ptcm_sva (
 
   // WAIT BOUNDS
   // A DMA beat is granted within 16 cycles. DMA beats alone refuse a
-  // redirect for two cycles at most, counted from the last repair,
+  // redirect for three cycles at most, counted from the last repair,
   // injection or replay, which rank above it.
   int dma_wait;
   int redirect_wait;

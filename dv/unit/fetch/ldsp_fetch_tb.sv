@@ -576,8 +576,8 @@ module ldsp_fetch_tb;
   longint dma_writes = 0;
   longint dma_poisons = 0;
 
-  // A stream sends partial writes to one bank, each beat right after the
-  // grant of the one before.
+  // A stream sends partial writes to one bank, or to either bank at random
+  // with stream_bank 2, each beat right after the grant of the one before.
   int stream_bank = -1;
 
   task automatic dma_start();
@@ -585,7 +585,7 @@ module ldsp_fetch_tb;
     bit scratch_word = $urandom_range(0, 1) || (stream_bank >= 0);
     if (scratch_word) word = ScratchWord + $urandom_range(0, Words - ScratchWord - 1);
     else word = (ProgramTop >> 3) + $urandom_range(0, ScratchWord - (ProgramTop >> 3) - 1);
-    if (stream_bank >= 0) word = (word & ~2) | (2 * stream_bank);
+    if (stream_bank >= 0 && stream_bank < 2) word = (word & ~2) | (2 * stream_bank);
     axi_pt_addr <= 12'(word);
     axi_pt_we <= scratch_word && ($urandom_range(0, 1) || (stream_bank >= 0));
     axi_pt_wdata <= {$urandom, $urandom};
@@ -1468,6 +1468,25 @@ module ldsp_fetch_tb;
     scrub_word(word);
     if (!scrub_ce || scrub_ue) fail("scrub read of a correctable word not flagged correctable");
     if (peek(word) != clean_code(word)) fail("scrubber fix did not rewrite the word");
+    // A DMA write right behind a correctable scrub read is kept, because
+    // the fix reads the word again and finds it clean.
+    word = OpWord + 22;
+    data = {$urandom, $urandom};
+    flip_code(word, one_bit(50));
+    scr_pt_addr = 12'(word);
+    scr_pt_req = 1'b1;
+    @(posedge clk);
+    while (!pt_scr_gnt) @(posedge clk);
+    @(negedge clk);
+    scr_pt_req = 1'b0;
+    dma_beat(word, 1'b1, 8'hff, data);
+    while (axi_pt_req) @(negedge clk);
+    wait_cycles(8);
+    if (peek(word) != {encode(data), data}) fail("scrubber fix undid a DMA write");
+    poke(word, word_data(word), encode(word_data(word)));
+    scratch[word] = word_data(word);
+
+    word = OpWord + 20;
     flip_code(word, one_bit(1) | one_bit(2));
     stored = peek(word);
     scrub_word(word);
@@ -1479,9 +1498,10 @@ module ldsp_fetch_tb;
   endtask
 
   // PARTIAL DMA STREAM AGAINST REDIRECTS
-  // Partial writes stream into one bank, each beat presented right after the
-  // grant of the one before, while a program takes a branch every few bundles. A
-  // redirect is refused for at most two cycles and a beat waits at most 16.
+  // Partial writes stream into one bank or both, each beat presented right
+  // after the grant of the one before, while a program takes a branch every
+  // few bundles. A redirect is refused for at most three cycles and a beat
+  // waits at most 16.
   longint redirect_refused = 0;
   longint redirect_refused_max = 0;
   longint dma_waiting = 0;
@@ -1502,7 +1522,7 @@ module ldsp_fetch_tb;
     timed = 1'b0;
     redirect_refused_max = 0;
     dma_waiting_max = 0;
-    for (int trial = 0; trial < 16; trial++) begin
+    for (int trial = 0; trial < 48; trial++) begin
       int base = next_region();
       int pc = base;
       int branch_pc;
@@ -1514,9 +1534,9 @@ module ldsp_fetch_tb;
       act_every[branch_pc] = branch_to(base + 4 * $urandom_range(0, 2));
       emit_random(pc, 8);
       start_at(base);
-      stream_bank = trial % 2;
+      stream_bank = trial % 3;
       @(negedge clk);
-      dma_beat(ScratchWord + 2 * stream_bank, 1'b1, 8'h01, {$urandom, $urandom});
+      dma_beat(ScratchWord + 2 * (trial % 2), 1'b1, 8'h01, {$urandom, $urandom});
       run_bundles(40);
       stream_bank = -1;
       while (axi_pt_req) @(negedge clk);
@@ -1524,7 +1544,7 @@ module ldsp_fetch_tb;
     end
     $display("partial DMA stream: redirect refused for at most %0d cycles, DMA beat waited at most %0d",
              redirect_refused_max, dma_waiting_max);
-    if (redirect_refused_max > 2) fail($sformatf("redirect refused for %0d cycles", redirect_refused_max));
+    if (redirect_refused_max > 3) fail($sformatf("redirect refused for %0d cycles", redirect_refused_max));
     if (redirect_refused_max == 0) fail("the DMA stream never held off a redirect");
     if (dma_waiting_max >= 16) fail($sformatf("DMA beat waited %0d cycles", dma_waiting_max));
     timed = 1'b1;
