@@ -9,20 +9,12 @@ The tests named here stay in the suite.
 Features not built
 ------------------
 
-- The bank side of the repair on both TCMs, and the corrected-word
-  substitution of the replay fetch. The repair sequencer queues data and
-  program TCM repairs, but their grants are tied to 0, so a correctable word
-  in either TCM is never rewritten. A load or fetch that finds one replays
-  twice and then traps with cause ECC and UE clear.
 - The background scrubber for both TCMs. Its APB registers (0x0a0 and 0x0a4)
-  answer PSLVERR and the bank arbiters have its request port tied off.
+  answer PSLVERR and the bank arbiters have its request port tied off. The
+  program TCM serves scrub reads and fixes correctable words they find, which
+  ``dv/unit/fetch`` drives directly.
 - The error-injection registers (0x0c0 to 0x0d0, PSLVERR) and the parity
   injection control. The testbench flips bits by hierarchical access instead.
-  The fetch buffer has no injection port.
-- The data TCM's repair, injection and scrubber ports are built but tied off
-  at the top level, because the repair sequencer, the injection registers and
-  the scrubber that drive them are not built. The store-buffer injection
-  port of the load-store unit is tied off likewise.
 - The ``formal`` and ``coverage`` make targets. No SymbiYosys proof of commit
   atomicity, replay progress or the bank-arbiter bound exists yet, and line,
   branch and cover-point coverage is not collected.
@@ -30,9 +22,6 @@ Features not built
 Targets not met or not measured
 -------------------------------
 
-- The cost of a single correctable error (12 cycles at most) is measured
-  only for a scalar register read (8 cycles, ``ctrl_replay_srf``). The TCM
-  cases need the bank side of the repair.
 - The upset campaign (10,000 single-bit upsets, 99.5 % corrected and logged,
   every other one trapped) has not been run. Directed upset tests exist for
   the scalar file, fetched words, control registers, loop counts, parity
@@ -61,27 +50,11 @@ These top-level tests fail and are listed in ``dv/tests/known_fail.list``:
 Weaknesses found
 ----------------
 
-- A continuous stream of partial DMA writes to one program TCM bank holds off
-  redirect fetches for as long as it lasts, because a read-modify-write that
-  holds the bank ranks above every fetch. Found by reading the arbiter.
-- Of the committed control words, two failing words are reported and
-  corrected per cycle. A third waits a cycle, and if a commit overwrites it
-  in that cycle its upset is never counted. Found by reading the design.
-- The commit checker fails a bundle that commits while an enabled interrupt
-  has been pending for more than six cycles. A replay holds interrupts for up
-  to eight cycles, so an interrupt raised at the start of a replay would be
-  reported. ``ctrl_replay_hold`` raises its interrupt three cycles after the
-  replay for this reason.
-- A DMA beat waits past the specification's 16 cycles if five or more
-  repairs and injections land on its two banks while it waits. The repair
-  sequencer, the DMA-read rewrite and the scrubber's fix give at most one
-  each per bank, so only a software stream of injections at one bank can
-  cause it. Found by reading the arbiter.
 - Yosys flattens the ``ldsp_tmr_reg`` wrapper, so the three copies of each
   store-buffer flag survive synthesis only through the ``keep`` attributes on
   the registers and their processes. ``dv/unit/tmr`` checks this on the
   generic netlist. The same check on the SG13G2 netlist has not been run.
-- Two of the 29 mutants are waived, each with its reason in
+- Two of the 28 mutants are waived, each with its reason in
   ``dv/mutants/mutants.tsv``: a reset value that the first issued bundle
   overwrites before anything reads it, and a parity flag that is only wrong in
   the cycle after reset when no bundle is in C.
