@@ -680,6 +680,15 @@ word: 16,384 cycles for the data TCM and 4,096 for the program TCM at INTERVAL
 0. The program walk visits every 64-bit word, and PPOS shows bits 11:2 of the
 next word index, that is its row within the two line banks.
 
+A new INTERVAL applies to the word that a walk is waiting for, and a walk
+that is enabled after a pause of at least INTERVAL cycles requests at once.
+Clearing an enable withdraws a request that has not been granted. A pass
+count increments in the cycle after the read of the last word is granted,
+when the position shows 0 again. A finding sets its SCRUB_STAT flag three
+cycles after its read was granted. A write of SCRUB_CTRL in that cycle clears
+the flags first, so the new finding stays flagged, and a write of SCRUB_PASS
+in the cycle in which a pass ends leaves that count at 1.
+
 Error injection
 ---------------
 
@@ -738,4 +747,14 @@ injection registers while ARMED is set change the injection that will fire.
 An ARRAY of NONE or an index outside the array fires in the next cycle and
 changes nothing. The injection writes only the raw code word, so no read
 bypasses its check.
+
+A TCM byte address that is not aligned to its word is outside the array. A
+PIPE injection flips the register as it stands in the cycle in which it
+fires, as an upset at the clock edge that starts that cycle would, so the
+flip travels with the bundle that the stage holds. A PIPE injection with no
+mask bit set fires and flips nothing. A write to INJ_ARM in the cycle in which
+an injection fires does not stop it, and the written value then decides
+whether a new injection is armed. A TCM injection that is waiting for its
+bank takes a write of the injection registers from the next cycle, and a
+write of 0 to INJ_ARM withdraws it.
 

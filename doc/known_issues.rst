@@ -13,11 +13,15 @@ Features not built
   word, a register file, an accumulator or a data read takes the precise trap
   path (cause ECC) and is logged as correctable. The rules for replay are in
   the specification but no RTL implements them.
-- The background scrubber for both TCMs. Its APB registers (0x0a0 and 0x0a4)
-  answer PSLVERR and the bank arbiters have its request port tied off.
-- The error-injection registers (0x0c0 to 0x0d0, PSLVERR) and the parity
-  injection control. The testbench flips bits by hierarchical access instead.
-  The fetch buffer has no injection port.
+- The scrubber walks both TCMs and its registers answer, but the data TCM
+  returns no result for a scrub read, so data words are read and never
+  reported. Neither TCM rewrites a correctable word that the scrubber found,
+  and the findings do not reach the error log, ERRCNT or ERRIRQ yet.
+- The injection registers answer and parity injection flips the pipeline
+  registers, but the register files, accumulators, control words, store
+  buffer and fetch buffer have no injection port and the TCM arbiters no
+  injection rank yet. An injection into a flop array fires and flips
+  nothing, and a TCM injection waits until it is disarmed.
 - A DMA read that finds a correctable word returns corrected data and logs it,
   but no rewrite of the word is scheduled, because that rewrite belongs to the
   scrubber.

@@ -292,6 +292,76 @@ that writes the raw word with the masked bits flipped, at the rank below the
 repair. Flop arrays take an injection as an XOR on the stored word after any
 write of the same cycle.
 
+Scrubber
+--------
+
+The scrubber (``ldsp_scrub``) holds SCRUB_CTRL and two copies of one walk
+(``ldsp_scrub_walk``), one over the 16,384 data words and one over the 4,096
+program words. A walk is a position counter, a pass counter and a counter of
+cycles since its last grant that stops at 0xFFFF. The walk requests whenever
+it is enabled and that counter has reached INTERVAL, so a new INTERVAL acts
+on the word already waited for, and a walk enabled after a long pause
+requests at once. The position and the wait restart only on a grant.
+
+Data word w is requested at bank w[3:0] and row w[13:4]. Program word i is
+requested by its word index, which the program TCM splits into line bank
+i[1], row i[11:2] and word i[0], so the program walk alternates between the
+two line banks every two words.
+
+A walk is granted at most once a cycle and its result returns exactly two
+cycles after the grant, so two copies of the position, shifted every cycle,
+name the word of each result. The finding is registered before it goes to
+error control, together with the flags of SCRUB_STAT. It therefore reaches
+``scr_ev_*`` three cycles after the grant. A write of SCRUB_CTRL clears the
+flags, and a finding in the same cycle sets its flag again. A write of
+SCRUB_PASS clears both counts, and a pass that ends in the same cycle counts
+as 1.
+
+Error injection
+---------------
+
+``ldsp_inject`` holds INJ_ARRAY, INJ_INDEX, the 72 mask bits and ARMED. The
+APB slave decodes writes to these registers in the access phase and the
+registers take them at the end of it, so an injection armed by that write
+can fire in the next cycle. Each cycle the unit checks INJ_INDEX against the
+array (an unaligned TCM byte address counts as outside) and fires as the
+table below shows. ARMED clears in the cycle after the firing unless INJ_ARM
+is written in that cycle, in which case the written value wins.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 35 40
+
+   * - Target
+     - Fires when
+     - Output
+   * - SRF, VRF, ACC, CTRL, STBUF, FBUF
+     - armed
+     - one-cycle ``ij_*_fire`` pulse with ``ij_index`` and ``ij_mask``
+   * - DTCM, PTCM
+     - armed and its request is granted
+     - ``ij_dt_req`` or ``ij_pt_req``, driven from the registers until the
+       grant
+   * - PIPE
+     - armed and the stage of INJ_INDEX holds a bundle (``dec_v_r`` or
+       ``iss_v_e1`` to ``iss_v_c``)
+     - ``ij_par_fire``, only when a mask bit is set
+   * - NONE, an unused code, an index outside the array
+     - armed
+     - ``ij_done`` only
+
+``ij_done`` pulses in the cycle of every firing, and ``ij_array``,
+``ij_index`` and ``ij_mask`` show the injection that fires. A write of the
+registers or of ARMED changes a TCM request that is still waiting, in the
+cycle after the write.
+
+Each pipeline unit compares ``ij_index`` with its own unit and stages and
+XORs the match into its parity flop as it is read in that cycle. Where a
+stage can hold its bundle (the D to R register and every E1 register), the
+flipped value is also written back while the stage holds. The flip therefore
+behaves exactly as an upset of the flop at the clock edge that starts the
+firing cycle, and it reaches C with the bundle that was in the stage.
+
 Model checking
 --------------
 

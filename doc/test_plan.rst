@@ -34,7 +34,7 @@ Status
    * - Random programs
      - written, five flavours on fixed seeds
    * - Unit testbenches
-     - fetch, lsu, vmac, secded, axi, dma, apb, common and tmr
+     - fetch, lsu, vmac, secded, axi, dma, apb, scrub, common and tmr
    * - Kernel tests against NumPy
      - written for the FIR, dot products and the radix-4 FFT
    * - Target measurements
@@ -76,6 +76,12 @@ Top-level directed tests
    * - ``scalar_ecc_srf``, ``scalar_ecc_fetch``, ``scalar_parity``
      - upsets in the scalar file, in fetched words and in every parity-covered
        pipeline register, with the log and trap record checked
+   * - ``inject_parity``
+     - an injection through APB into every parity-covered pipeline register
+       while a program runs, each firing once and refetching with PIPE logged
+   * - ``scrub_walk``
+     - both scrubber walks over clean TCMs, pass counts, and a correctable
+       and an uncorrectable program word found
    * - ``scalar_reset``
      - reset in mid-run and an access in the first cycle after reset
    * - ``scalar_issue_rate``
@@ -159,7 +165,17 @@ Unit testbenches
      - bursts of every type and size, strobes, DECERR and SLVERR, error
        events, backpressure, throughput and reset in mid-burst
    * - ``dv/unit/apb``
-     - the register map, access types and PSLVERR
+     - the register map, access types, PSLVERR, the write strobes of the
+       scrubber and injection registers, transfers in reset and in the first
+       cycle after it
+   * - ``dv/unit/scrub``
+     - the scrubber and injection units behind the APB slave, against a
+       register-level model checked in every cycle: walk order and spacing
+       at several intervals, bank backpressure, stop and resume, findings and
+       event slots, flag and pass clears that meet a finding or a wrap,
+       injection timing into every array, TCM grants, parity stages, out of
+       range indices, disarm, an ARM write that meets a firing, random
+       register traffic and reset in mid-walk
    * - ``dv/unit/common``
      - SRAM wrapper, macro models and synchronizer
    * - ``dv/unit/tmr``

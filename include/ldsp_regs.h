@@ -24,9 +24,9 @@
 #define LDSP_STALLS         0x08cu
 #define LDSP_REPLAYS        0x090u
 
-/* Scrubber and injection are not built yet, so these answer PSLVERR. */
 #define LDSP_SCRUB_CTRL     0x0a0u
 #define LDSP_SCRUB_STAT     0x0a4u
+#define LDSP_SCRUB_PASS     0x0a8u
 #define LDSP_INJ_ARRAY      0x0c0u
 #define LDSP_INJ_INDEX      0x0c4u
 #define LDSP_INJ_MASK0      0x0c8u
@@ -72,6 +72,54 @@
 #define LDSP_ELOG_CLR_LOG     (1u << 0)
 #define LDSP_ELOG_CLR_TREC    (1u << 1)
 #define LDSP_ELOG_CLR_ERRIRQ  (1u << 2)
+
+/* SCRUB_CTRL, a write also clears the SCRUB_STAT flags */
+#define LDSP_SCRUB_DEN             (1u << 0)
+#define LDSP_SCRUB_PEN             (1u << 1)
+#define LDSP_SCRUB_INTERVAL_SHIFT  16
+#define LDSP_SCRUB_INTERVAL_MASK   (0xffffu << LDSP_SCRUB_INTERVAL_SHIFT)
+#define LDSP_SCRUB_INTERVAL(n)     (((uint32_t)(n) << LDSP_SCRUB_INTERVAL_SHIFT) & LDSP_SCRUB_INTERVAL_MASK)
+
+/* SCRUB_STAT */
+#define LDSP_SCRUB_DPOS_MASK       0x00003fffu
+#define LDSP_SCRUB_PPOS_SHIFT      16
+#define LDSP_SCRUB_PPOS_MASK       (0x3ffu << LDSP_SCRUB_PPOS_SHIFT)
+#define LDSP_SCRUB_DFIX            (1u << 28)
+#define LDSP_SCRUB_PFIX            (1u << 29)
+#define LDSP_SCRUB_DUE             (1u << 30)
+#define LDSP_SCRUB_PUE             (1u << 31)
+#define LDSP_SCRUB_DPOS(v)         ((v) & LDSP_SCRUB_DPOS_MASK)
+#define LDSP_SCRUB_PPOS(v)         (((v) & LDSP_SCRUB_PPOS_MASK) >> LDSP_SCRUB_PPOS_SHIFT)
+
+/* SCRUB_PASS, each count wraps modulo 2^16, a write clears both */
+#define LDSP_SCRUB_DPASS(v)        ((v) & 0xffffu)
+#define LDSP_SCRUB_PPASS(v)        (((v) >> 16) & 0xffffu)
+
+/* INJ_ARRAY, INJ_INDEX AND INJ_ARM */
+#define LDSP_INJ_ARRAY_MASK        0x0000000fu
+#define LDSP_INJ_MASK2_SHIFT       8
+#define LDSP_INJ_MASK2_MASK        (0xffu << LDSP_INJ_MASK2_SHIFT)
+#define LDSP_INJ_INDEX_MASK        0x0000ffffu
+#define LDSP_INJ_ARMED             (1u << 0)
+
+/* INJ_INDEX per array */
+#define LDSP_INJ_FBUF_INDEX(entry, word)   ((uint32_t)(entry) * 2u + (uint32_t)(word))
+#define LDSP_INJ_PIPE_INDEX(unit, stage)   ((uint32_t)(unit) * 8u + (uint32_t)(stage))
+#define LDSP_INJ_STBUF_INDEX(entry, field) ((uint32_t)(entry) * 16u + (uint32_t)(field))
+#define LDSP_INJ_CTRL_SCRATCH  17u
+#define LDSP_INJ_CTRL_PC       18u
+
+/* Parity register units and stages for LDSP_INJ_PIPE_INDEX */
+#define LDSP_PIPE_BUNDLE  0u
+#define LDSP_PIPE_SB      1u
+#define LDSP_PIPE_LS      2u
+#define LDSP_PIPE_VM      3u
+#define LDSP_PIPE_VA      4u
+#define LDSP_STAGE_R      0u
+#define LDSP_STAGE_E1     1u
+#define LDSP_STAGE_E2     2u
+#define LDSP_STAGE_E3     3u
+#define LDSP_STAGE_C      4u
 
 /* ARRAY CODES */
 #define LDSP_ARR_NONE    0u

@@ -74,10 +74,12 @@ What is in the RTL and exercised by the tests today:
 - A 64-bit AXI4 slave into both TCMs (INCR, WRAP, FIXED, narrow and unaligned
   beats, strobes, DECERR and SLVERR), and an APB register port with the error
   log, trap record, error counters and performance counters.
+- A background scrubber that walks both TCMs, and error-injection registers
+  that flip chosen bits of a stored word or a pipeline parity bit.
 
-Replay and repair of correctable errors, the scrubber and the error-injection
-registers are not built yet. Until replay exists, a correctable error traps like
-an uncorrectable one. `doc/known_issues.rst` lists these and every failing test
+Replay and repair of correctable errors are not built yet, and the scrubber and
+injection reach only part of their targets (see the known issues). Until replay
+exists, a correctable error traps like an uncorrectable one. `doc/known_issues.rst` lists these and every failing test
 and missed target.
 
 ## Running
