@@ -425,6 +425,7 @@ module ldsp_tb;
   `include "ldsp_tests_random.svh"
   `include "ldsp_tests_review.svh"
   `include "ldsp_tests_hold.svh"
+  `include "ldsp_tests_inject.svh"
 
   function automatic void prepare_memories(int seed);
     void'($urandom(seed));
@@ -444,6 +445,7 @@ module ldsp_tb;
     if (!known) random_test(name, known);
     if (!known) review_test(name, known);
     if (!known) hold_test(name, known);
+    if (!known) inject_test(name, known);
     if (!known) fail($sformatf("unknown test %s", name));
   endtask
 
