@@ -42,31 +42,14 @@ task automatic test_inject_parity();
 endtask
 
 // SCRUBBER WALKS
-// Both walks run over clean TCMs at INTERVAL 0 with the core halted, so a
-// data pass takes 16,384 cycles and a program pass 4,096. The program walk
-// finds one correctable and one uncorrectable word.
+// Both walks first run at the lowest rank beside a program with loads, stores
+// and vector operations, which must commit exactly as the model does. They
+// then run over clean TCMs at INTERVAL 0 with the core halted, so a data pass
+// takes 16,384 cycles and a program pass 4,096, and the program walk finds
+// one correctable and one uncorrectable word.
 task automatic test_scrub_walk();
   logic [31:0] value;
   bit slverr;
-  reset_core();
-  load_program();
-  load_data();
-  upset_ptcm(100, 72'h1 << 37);
-  upset_ptcm(2000, 72'h3 << 66);
-  u_apb.write_ok(LDSP_APB_SCRUB_CTRL, 32'h0000_0003);
-  repeat (16384 + 50) @(posedge clk);
-  u_apb.expect_read(LDSP_APB_SCRUB_STAT, 32'ha000_0000, 32'hf000_0000);
-  u_apb.write_ok(LDSP_APB_SCRUB_CTRL, 32'h0000_0000);
-  u_apb.read(LDSP_APB_SCRUB_PASS, value, slverr);
-  check(value == 32'h0004_0001, $sformatf("SCRUB_PASS %h after one data pass", value));
-  u_apb.read(LDSP_APB_SCRUB_STAT, value, slverr);
-  check(value[31:28] == 4'd0, "a write of SCRUB_CTRL left a flag set");
-  check(value[13:0] > 14'd50 && value[13:0] < 14'd80, $sformatf("data position %0d", value[13:0]));
-  u_apb.write_ok(LDSP_APB_SCRUB_PASS, 32'h0);
-  u_apb.expect_read(LDSP_APB_SCRUB_PASS, 32'h0);
-
-  // Both walks at the lowest rank beside a program with loads, stores and
-  // vector operations, which must commit exactly as the model does.
   asm_prologue();
   /* verilator unroll_disable */
   for (int i = 0; i < 200; i++)
@@ -85,6 +68,23 @@ task automatic test_scrub_walk();
   compare_state();
   u_apb.read(LDSP_APB_SCRUB_STAT, value, slverr);
   check(value[13:0] != 14'd0 && value[25:16] != 10'd0, $sformatf("SCRUB_STAT %h", value));
+
+  reset_core();
+  load_program();
+  load_data();
+  upset_ptcm(100, 72'h1 << 37);
+  upset_ptcm(2000, 72'h3 << 66);
+  u_apb.write_ok(LDSP_APB_SCRUB_CTRL, 32'h0000_0003);
+  repeat (16384 + 50) @(posedge clk);
+  u_apb.expect_read(LDSP_APB_SCRUB_STAT, 32'ha000_0000, 32'hf000_0000);
+  u_apb.write_ok(LDSP_APB_SCRUB_CTRL, 32'h0000_0000);
+  u_apb.read(LDSP_APB_SCRUB_PASS, value, slverr);
+  check(value == 32'h0004_0001, $sformatf("SCRUB_PASS %h after one data pass", value));
+  u_apb.read(LDSP_APB_SCRUB_STAT, value, slverr);
+  check(value[31:28] == 4'd0, "a write of SCRUB_CTRL left a flag set");
+  check(value[13:0] > 14'd50 && value[13:0] < 14'd80, $sformatf("data position %0d", value[13:0]));
+  u_apb.write_ok(LDSP_APB_SCRUB_PASS, 32'h0);
+  u_apb.expect_read(LDSP_APB_SCRUB_PASS, 32'h0);
 endtask
 
 task automatic inject_test(input string name, output bit known);

@@ -124,7 +124,7 @@ module ldsp_inject (
   end
 
   // FIRING
-  // A index_wide outside its array, or an array code with no target, fires at once
+  // A word outside its array, or an array code with no target, fires at once
   // and changes nothing, so the arm never waits forever.
   wire is_pipe = (array_q == LDSP_ARR_PIPE);
   wire is_dtcm = (array_q == LDSP_ARR_DTCM);

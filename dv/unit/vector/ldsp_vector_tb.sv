@@ -59,7 +59,9 @@ module ldsp_vector_tb;
       .va_sres_we_c   (va_sres_we_c),
       .va_sres_idx_c  (va_sres_idx_c),
       .va_sres_data_c (va_sres_data_c),
-      .va_par_err_c   (va_par_err_c)
+      .va_par_err_c   (va_par_err_c),
+      .ij_par_fire    (1'b0),
+      .ij_index       (6'd0)
   );
 
   // VECTOR REGISTER FILE

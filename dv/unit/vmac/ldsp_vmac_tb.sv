@@ -75,7 +75,9 @@ module ldsp_vmac_tb;
       .vm_aerr_lane_c (vm_aerr_lane_c),
       .vm_aerr_syn_c  (vm_aerr_syn_c),
       .vm_busy_e1     (vm_busy_e1),
-      .vm_par_err_c   (vm_par_err_c)
+      .vm_par_err_c   (vm_par_err_c),
+      .ij_par_fire    (1'b0),
+      .ij_index       (6'd0)
   );
 
   ldsp_acc u_acc (
