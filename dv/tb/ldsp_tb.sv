@@ -426,6 +426,7 @@ module ldsp_tb;
   `include "ldsp_tests_review.svh"
   `include "ldsp_tests_hold.svh"
   `include "ldsp_tests_ctrl.svh"
+  `include "ldsp_tests_inject.svh"
 
   function automatic void prepare_memories(int seed);
     void'($urandom(seed));
@@ -446,6 +447,7 @@ module ldsp_tb;
     if (!known) review_test(name, known);
     if (!known) hold_test(name, known);
     if (!known) ctrl_test(name, known);
+    if (!known) inject_test(name, known);
     if (!known) fail($sformatf("unknown test %s", name));
   endtask
 
