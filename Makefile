@@ -7,7 +7,7 @@ TB_F     := dv/ldsp_tb.f
 TOP      := ldsp_core
 export BUILD JOBS
 
-.PHONY: all ci lint lint-verilator lint-slang elab test test-unit test-top mutants model synth clean
+.PHONY: all ci lint lint-verilator lint-slang elab test test-unit test-top mutants model synth pnr clean
 
 all: lint test elab
 
@@ -49,6 +49,13 @@ model:
 
 synth:
 	bash syn/synth.sh $(BUILD)/synth
+
+# Layout with OpenROAD-flow-scripts, in the build folder; PNR_TARGET picks the last stage
+PNR_TARGET ?= finish
+pnr:
+	mkdir -p $(BUILD)/pnr
+	$(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(abspath $(BUILD))/pnr NUM_CORES=$(JOBS) $(PNR_TARGET)
 
 clean:
 	rm -rf $(BUILD)

@@ -2,19 +2,26 @@
 create_clock -name clk -period 15.625 [get_ports clk]
 set_clock_uncertainty 0.3 [get_clocks clk]
 
-# Port budgets: the SoC fabric owns 40 % of the period on each side
+# PORT BUDGETS
+# The SoC fabric owns 40 % of the period on each side. The minimum delays
+# assume at least one flop-to-flop hop of 0.5 ns outside the core.
 set inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
 set_input_delay -clock clk -max 6.0 $inputs
 set_input_delay -clock clk -min 0.5 $inputs
 set_output_delay -clock clk -max 6.0 [all_outputs]
 set_output_delay -clock clk -min 0.5 [all_outputs]
 
-# The reset is released synchronously by the SoC reset controller
+# The reset is released synchronously by the SoC reset controller, so its
+# release is timed as recovery and removal against these delays.
 set_input_delay -clock clk -max 6.0 [get_ports rst_n]
 set_input_delay -clock clk -min 0.5 [get_ports rst_n]
 
+# DRIVE AND LOAD
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X $inputs
+set_driving_cell -lib_cell sg13g2_buf_4 -pin X [get_ports rst_n]
 set_load 0.02 [all_outputs]
 
-# Interrupt, halt and run lines are asynchronous and enter through ldsp_sync
+# EXCEPTIONS
+# The interrupt, halt and run lines are asynchronous to clk and enter only
+# through the two-flop synchronizer ldsp_sync, so no path from them is timed.
 set_false_path -from [get_ports {irq_i[*] halt_i run_i}]

@@ -1,0 +1,51 @@
+export DESIGN_NAME = ldsp_core
+export PLATFORM    = ihp-sg13g2
+
+# REPOSITORY PATHS
+# Sources are found from this file's folder, so the flow can run from any build folder.
+ifndef LDSP_ROOT
+  LDSP_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+endif
+LDSP_SRAM  = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+LDSP_MACROS = RM_IHPSG13_1P_1024x64_c2_bm_bist \
+              RM_IHPSG13_1P_1024x16_c2_bm_bist \
+              RM_IHPSG13_1P_1024x32_c2_bm_bist \
+              RM_IHPSG13_1P_1024x8_c2_bm_bist
+
+export VERILOG_FILES = $(addprefix $(LDSP_ROOT)/,$(shell grep -v '^+' $(LDSP_ROOT)/rtl/ldsp_core.f))
+export VERILOG_INCLUDE_DIRS = $(LDSP_ROOT)/rtl/include
+export SDC_FILE = $(LDSP_ROOT)/syn/ldsp_core.sdc
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# SRAM MACROS
+export ADDITIONAL_LEFS = $(foreach m,$(LDSP_MACROS),$(LDSP_SRAM)/lef/$(m).lef)
+export ADDITIONAL_GDS  = $(foreach m,$(LDSP_MACROS),$(LDSP_SRAM)/gds/$(m).gds)
+export ADDITIONAL_SLOW_LIBS = $(foreach m,$(LDSP_MACROS),$(LDSP_SRAM)/lib/$(m)_slow_1p08V_125C.lib)
+export ADDITIONAL_TYP_LIBS  = $(foreach m,$(LDSP_MACROS),$(LDSP_SRAM)/lib/$(m)_typ_1p20V_25C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach m,$(LDSP_MACROS),$(LDSP_SRAM)/lib/$(m)_fast_1p32V_m55C.lib)
+export ADDITIONAL_LIBS = $(ADDITIONAL_TYP_LIBS)
+export CORNERS = slow fast
+
+# FLOORPLAN
+# 38 macros take about 4 mm2 with their halos and the logic about twice that.
+export DIE_AREA  ?= 0 0 4500 4500
+export CORE_AREA ?= 20 20 4480 4480
+export PDN_TCL = $(LDSP_ROOT)/syn/ldsp_pdn.tcl
+export MACRO_PLACE_HALO = 20 20
+
+# The netlist is not placed yet, so a timing repair at floorplan would size
+# against wire-load models. ABC buffers are removed instead.
+export REMOVE_ABC_BUFFERS = 1
+
+# PLACEMENT
+export PLACE_DENSITY ?= 0.55
+export GPL_TIMING_DRIVEN ?= 0
+export GPL_ROUTABILITY_DRIVEN ?= 1
+
+# TIMING REPAIR
+export HOLD_SLACK_MARGIN = 0.2
+export SETUP_SLACK_MARGIN = 0.0
+export TNS_END_PERCENT = 100
