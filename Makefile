@@ -7,7 +7,7 @@ TB_F     := dv/ldsp_tb.f
 TOP      := ldsp_core
 export BUILD JOBS
 
-.PHONY: all ci lint lint-verilator lint-slang elab test test-unit test-top mutants model synth pnr clean
+.PHONY: all ci lint lint-verilator lint-slang elab test test-unit test-top mutants model synth tmr-netlist pnr pnr-place-timing clean
 
 all: lint test elab
 
@@ -50,12 +50,22 @@ model:
 synth:
 	bash syn/synth.sh $(BUILD)/synth
 
+# Store-buffer flag triplication on the SG13G2 netlist of make synth
+tmr-netlist:
+	sh dv/unit/tmr/run.sh $(BUILD)/unit $(BUILD)/synth/ldsp_core_syn.v
+
 # Layout with OpenROAD-flow-scripts, in the build folder; PNR_TARGET picks the last stage
 PNR_TARGET ?= finish
 pnr:
 	mkdir -p $(BUILD)/pnr
 	$(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$(abspath $(BUILD))/pnr NUM_CORES=$(JOBS) $(PNR_TARGET)
+
+# Timing of the placed and repaired core (flow stage 3_4) with placement parasitics
+pnr-place-timing:
+	$(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(abspath $(BUILD))/pnr NUM_CORES=$(JOBS) run \
+	  RUN_SCRIPT=$(CURDIR)/syn/place_timing.tcl RUN_LOG_NAME_STEM=3_4_place_timing
 
 clean:
 	rm -rf $(BUILD)

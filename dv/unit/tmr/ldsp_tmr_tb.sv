@@ -2,7 +2,8 @@
 
 module ldsp_tmr_tb;
 
-  // The netlist keeps each copy as a flat register with an escaped name.
+  // The generic netlist keeps each copy as a flat register with an escaped name, while
+  // the SG13G2 netlist keeps the wrapper and so the names of the RTL.
 `ifdef NETLIST
   `define VALID0 u_dut.\u_tmr_valid.copy0_q
   `define VALID1 u_dut.\u_tmr_valid.copy1_q
@@ -90,18 +91,37 @@ module ldsp_tmr_tb;
 
   // UPSET
   // Flag 0 is valid, 1 is committed. The set bits of the chosen copy are cleared, which
-  // drops the only entry from that copy.
+  // drops the only entry from that copy. A cell-model flop holds its state in a UDP,
+  // so on the SG13G2 netlist the copy's output is forced low for one clock instead,
+  // which the voter and the next state see exactly as a flipped flop.
+`ifdef SG13G2
+  `define CLEAR(copy) force copy = '0
+`else
+  `define CLEAR(copy) copy = '0
+`endif
+
   task automatic upset(int flag, int copy);
     case ({
       flag[0], copy[1:0]
     })
-      3'b000:  `VALID0 = '0;
-      3'b001:  `VALID1 = '0;
-      3'b010:  `VALID2 = '0;
-      3'b100:  `COMMITTED0 = '0;
-      3'b101:  `COMMITTED1 = '0;
-      default: `COMMITTED2 = '0;
+      3'b000:  `CLEAR(`VALID0);
+      3'b001:  `CLEAR(`VALID1);
+      3'b010:  `CLEAR(`VALID2);
+      3'b100:  `CLEAR(`COMMITTED0);
+      3'b101:  `CLEAR(`COMMITTED1);
+      default: `CLEAR(`COMMITTED2);
     endcase
+  endtask
+
+  task automatic recover();
+`ifdef SG13G2
+    release `VALID0;
+    release `VALID1;
+    release `VALID2;
+    release `COMMITTED0;
+    release `COMMITTED1;
+    release `COMMITTED2;
+`endif
   endtask
 
   // ONE STORE
@@ -123,7 +143,8 @@ module ldsp_tmr_tb;
     repeat (2) @(posedge clk);
     #1 upset(flag, copy);
     @(posedge clk);
-    #1 drn_gnt = 1'b1;
+    #1 recover();
+    drn_gnt = 1'b1;
     repeat (20) begin
       @(negedge clk);
       if (drn_req && drn_gnt) begin

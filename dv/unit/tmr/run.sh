@@ -1,10 +1,28 @@
 #!/bin/sh
-# Usage: dv/unit/tmr/run.sh BUILD_DIR   (prints PASS or FAIL)
+# Usage: dv/unit/tmr/run.sh BUILD_DIR [SG13G2_NETLIST]   (prints PASS or FAIL)
 set -u
 build=${1:?build folder}
+netlist=${2:-}
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
-out="$build/tmr"
+
+# The store buffer comes from the core netlist of make synth when one is given, and is
+# synthesized to generic cells otherwise.
+if [ -n "$netlist" ]; then
+  out="$build/tmr_sg13g2"
+  cells=${PDK_ROOT:?PDK_ROOT must point at the PDK}/ihp-sg13g2/libs.ref/sg13g2_stdcell
+  if [ ! -f "$netlist" ]; then
+    echo "no netlist at $netlist"
+    echo FAIL
+    exit 1
+  fi
+  export NETLIST="$netlist" STDCELL_LIB="$cells/lib/sg13g2_stdcell_typ_1p20V_25C.lib"
+  models="-gno-specify -DSG13G2 $cells/verilog/sg13g2_stdcell.v $cells/verilog/sg13g2_udp.v"
+else
+  out="$build/tmr"
+  datdir=$(yosys-config --datdir)
+  models="-DNETLIST $datdir/simcells.v $datdir/simlib.v"
+fi
 mkdir -p "$out"
 
 # SYNTHESIS AND STRUCTURE
@@ -16,10 +34,10 @@ if ! ROOT="$root" OUT="$out" yosys -q -l "$out/syn.log" -c "$here/ldsp_tmr_syn.t
 fi
 
 # NETLIST SIMULATION
-datdir=$(yosys-config --datdir)
-if ! iverilog -g2012 -DNETLIST -I"$root/rtl/include" -o "$out/tmr_net.vvp" \
+# shellcheck disable=SC2086
+if ! iverilog -g2012 -I"$root/rtl/include" -o "$out/tmr_net.vvp" \
     "$here/ldsp_tmr_tb.sv" "$out/ldsp_stbuf_syn.v" "$root/rtl/common/ldsp_secded_enc.v" \
-    "$datdir/simcells.v" "$datdir/simlib.v" >"$out/sim_build.log" 2>&1; then
+    $models >"$out/sim_build.log" 2>&1; then
   tail -n 20 "$out/sim_build.log"
   echo FAIL
   exit 1
