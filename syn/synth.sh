@@ -12,17 +12,19 @@ slow_std=$std/sg13g2_stdcell_slow_1p08V_125C.lib
 macros="1024x64 1024x16 1024x32 1024x8"
 macro_libs=""
 for m in $macros; do macro_libs="$macro_libs $sram/RM_IHPSG13_1P_${m}_c2_bm_bist_slow_1p08V_125C.lib"; done
+stat_libs=$(printf ' -liberty %s' $macro_libs)
 
 cd "$root"
 {
-  echo "read_slang --top ldsp_core -f rtl/ldsp_core.f syn/ldsp_macros_bb.v"
+  echo "read_slang --keep-hierarchy --top ldsp_core -f rtl/ldsp_core.f syn/ldsp_macros_bb.v"
   echo "hierarchy -check -top ldsp_core"
-  echo "synth -flatten -booth -top ldsp_core"
+  echo "synth -booth -hieropt -top ldsp_core"
   echo "dfflibmap -liberty $slow_std"
   echo "abc -liberty $slow_std -D 15625"
   echo "hilomap -hicell sg13g2_tiehi L_HI -locell sg13g2_tielo L_LO"
   echo "opt_clean -purge"
-  echo "stat -liberty $slow_std"
+  echo "tee -q -o $out/stat.txt stat -liberty $slow_std$stat_libs -top ldsp_core"
+  echo "tee -q -o $out/stat.json stat -json -liberty $slow_std$stat_libs -top ldsp_core"
   echo "write_verilog -noattr $out/ldsp_core_syn.v"
 } > "$out/synth.ys"
 ulimit -s 65536
@@ -48,5 +50,6 @@ plat=${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts}/platforms/ihp-s
   echo "exit"
 } > "$out/sta.tcl"
 openroad -no_init -exit "$out/sta.tcl" > "$out/sta.log" 2>&1 || true
-grep -E "Chip area|Number of cells" "$out/yosys.log" | tail -2
+python3 "$root/syn/area_table.py" "$out/stat.json" | tee "$out/area.txt"
+python3 "$root/syn/area_table.py" "$out/stat.json" 2 > "$out/area_units.txt"
 grep -E "worst slack|^tns|Design area" "$out/sta.log"
