@@ -5,6 +5,7 @@ module ldsp_fetch_tb;
   localparam int PcMask = 32'h7fff;
   localparam int ScratchWord = 3968;  // words from here up belong to the DMA checks
   localparam int ProgramTop = 32'h6000;  // scenarios are laid out below this byte address
+  localparam int OpWord = 32'hb80;  // words from here to ProgramTop hold no program and see no DMA
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -1068,6 +1069,19 @@ module ldsp_fetch_tb;
     timed = 1'b1;
   endtask
 
+  // BACKGROUND SCRUB AND REPAIR
+  // Scrub reads and repairs of clean words that no program or DMA beat uses,
+  // so that they only compete for the banks.
+  bit background = 1'b0;
+  longint background_scrubs = 0;
+  longint background_repairs = 0;
+
+  // WAIT COUNTS
+  longint redirect_refused = 0;
+  longint redirect_refused_max = 0;
+  longint dma_waiting = 0;
+  longint dma_waiting_max = 0;
+
   // RANDOM MIX
   // Loops and branches with random stalls, DMA traffic, squashes with reload
   // at random points and short fetch disables.
@@ -1076,6 +1090,8 @@ module ldsp_fetch_tb;
     stall_percent = 30;
     dma_percent = 40;
     squash_percent = 20;
+    background = 1'b1;
+    dma_waiting_max = 0;
     for (int trial = 0; trial < 120; trial++) begin
       int base, setup_pc, loop_start, loop_end;
       bit ok;
@@ -1109,7 +1125,12 @@ module ldsp_fetch_tb;
     stall_burst = 1'b0;
     dma_percent = 0;
     squash_percent = 0;
+    background = 1'b0;
+    scr_pt_req = 1'b0;
     repeat (10) @(negedge clk);
+    $display("background traffic: %0d scrub reads, %0d repairs, DMA beat waited at most %0d cycles",
+             background_scrubs, background_repairs, dma_waiting_max);
+    if (dma_waiting_max >= 16) fail($sformatf("DMA beat waited %0d cycles", dma_waiting_max));
   endtask
 
   // COMMIT MODEL FOR REPLAYS
@@ -1338,9 +1359,7 @@ module ldsp_fetch_tb;
   endtask
 
   // PROGRAM TCM OPERATIONS
-  // Issue is held so that fetch leaves the banks alone. Words from OpWord up
-  // hold no program and are outside the DMA agent's range.
-  localparam int OpWord = 32'hb80;
+  // Issue is held so that fetch leaves the banks alone.
 
   task automatic wait_cycles(input int count);
     repeat (count) @(negedge clk);
@@ -1370,20 +1389,22 @@ module ldsp_fetch_tb;
   bit scrub_ce;
   bit scrub_ue;
   longint scrub_gnt_cycle = -1;
+  logic [1:0] scrub_granted = '0;  // grants of the last two cycles, newest in bit 0
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (pt_scr_gnt) scrub_gnt_cycle = cycle;
       if (pt_scr_rsp) begin
         scrub_seen = 1'b1;
         scrub_ce = pt_scr_ce;
         scrub_ue = pt_scr_ue;
-        if (cycle - scrub_gnt_cycle != 2) fail("scrub response not two cycles after the grant");
+        if (!scrub_granted[1]) fail("scrub response not two cycles after a grant");
       end
+      scrub_granted = {scrub_granted[0], pt_scr_gnt};
+      if (pt_scr_gnt) scrub_gnt_cycle = cycle;
     end
   end
 
-  task automatic scrub_word(input int word);
+  task automatic scrub_request(input int word);
     scrub_seen = 1'b0;
     scr_pt_addr = 12'(word);
     scr_pt_req = 1'b1;
@@ -1391,6 +1412,10 @@ module ldsp_fetch_tb;
     while (!pt_scr_gnt) @(posedge clk);
     @(negedge clk);
     scr_pt_req = 1'b0;
+  endtask
+
+  task automatic scrub_word(input int word);
+    scrub_request(word);
     wait_cycles(6);
     if (!scrub_seen) fail($sformatf("no scrub response for word %0d", word));
   endtask
@@ -1473,12 +1498,7 @@ module ldsp_fetch_tb;
     word = OpWord + 22;
     data = {$urandom, $urandom};
     flip_code(word, one_bit(50));
-    scr_pt_addr = 12'(word);
-    scr_pt_req = 1'b1;
-    @(posedge clk);
-    while (!pt_scr_gnt) @(posedge clk);
-    @(negedge clk);
-    scr_pt_req = 1'b0;
+    scrub_request(word);
     dma_beat(word, 1'b1, 8'hff, data);
     while (axi_pt_req) @(negedge clk);
     wait_cycles(8);
@@ -1497,15 +1517,29 @@ module ldsp_fetch_tb;
     hold = 1'b0;
   endtask
 
+  // Background traffic of the random mix
+  always @(negedge clk) begin
+    if (background && rst_n) begin
+      if (scr_pt_req && scrub_gnt_cycle == cycle - 1) begin
+        scr_pt_req = 1'b0;
+        background_scrubs++;
+      end else if (!scr_pt_req && $urandom_range(0, 99) < 10) begin
+        scr_pt_addr = 12'(OpWord + 32 + $urandom_range(0, 63));
+        scr_pt_req = 1'b1;
+      end
+      if (!rp_pt_req && $urandom_range(0, 99) < 3) begin
+        rp_pt_addr = 12'(OpWord + 32 + $urandom_range(0, 63));
+        rp_pt_req = 1'b1;
+        background_repairs++;
+      end
+    end
+  end
+
   // PARTIAL DMA STREAM AGAINST REDIRECTS
   // Partial writes stream into one bank or both, each beat presented right
   // after the grant of the one before, while a program takes a branch every
   // few bundles. A redirect is refused for at most three cycles and a beat
   // waits at most 16.
-  longint redirect_refused = 0;
-  longint redirect_refused_max = 0;
-  longint dma_waiting = 0;
-  longint dma_waiting_max = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
