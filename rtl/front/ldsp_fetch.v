@@ -285,9 +285,9 @@ module ldsp_fetch (
   // correction when it is correctable, as decode reports it. A replay that
   // names the word arms it, and from then on a fetched copy that is still the
   // same raw word enters the buffer corrected.
-  wire [           3*WordCodeW-1:0] cw_fixed;
-  wire [                       2:0] cw_ce;
-  wire [                       2:0] cw_ue;
+  wire [3*WordCodeW-1:0] cw_fixed;
+  wire [            2:0] cw_ce;
+  wire [            2:0] cw_ue;
 
   genvar word;
   generate
@@ -310,12 +310,12 @@ module ldsp_fetch (
     end
   endgenerate
 
-  reg                   found;
-  reg                   found_ce;
-  reg [  WordCodeW-1:0] found_raw;
-  reg [  WordCodeW-1:0] found_fixed;
-  reg [      AddrW-1:0] found_addr;
-  integer               index;
+  reg                     found;
+  reg                     found_ce;
+  reg     [WordCodeW-1:0] found_raw;
+  reg     [WordCodeW-1:0] found_fixed;
+  reg     [    AddrW-1:0] found_addr;
+  integer                 index;
 
   always @(*) begin
     found = 1'b0;
@@ -334,11 +334,11 @@ module ldsp_fetch (
     end
   end
 
-  reg                 keep_v_q;
-  reg                 armed_q;
+  reg keep_v_q;
+  reg armed_q;
   reg [WordCodeW-1:0] keep_raw_q;
   reg [WordCodeW-1:0] keep_fixed_q;
-  reg [    AddrW-1:0] keep_addr_q;
+  reg [AddrW-1:0] keep_addr_q;
 
   wire keep_new = dec_take_d && !cm_squash && found_ce;
   wire keep_named = keep_v_q && (cm_rep_array == LDSP_ARR_PTCM) &&

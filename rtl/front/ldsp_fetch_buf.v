@@ -39,8 +39,8 @@ module ldsp_fetch_buf (
 
   reg  [      2:0] tail_q;
   reg  [      2:0] head_q;
-  wire [CodeW-1:0] entry_code[0:Entries-1];
-  wire [LineW-1:0] entry_line[0:Entries-1];
+  wire [CodeW-1:0] entry_code                                           [0:Entries-1];
+  wire [LineW-1:0] entry_line                                           [0:Entries-1];
 
   // POINTERS
   wire [      1:0] tail0 = tail_q[1:0];
@@ -95,10 +95,11 @@ module ldsp_fetch_buf (
       reg  [LineW-1:0] line_q;
       wire             cap0_here = fe_cap0 && (tail0 == entry);
       wire             cap1_here = fe_cap1 && (tail1 == entry);
+      wire             flip_entry = ij_fbuf_fire && (ij_index[15:1] == entry);
       wire [CodeW-1:0] next_code;
 
       for (word = 0; word < 2; word = word + 1) begin : g_word
-        wire flip_here = ij_fbuf_fire && (ij_index[15:1] == entry) && (ij_index[0] == word);
+        wire flip_here = flip_entry && (ij_index[0] == word);
         wire [WordCodeW-1:0] flip = flip_here ? ij_mask : {WordCodeW{1'b0}};
         wire [WordCodeW-1:0] raw = cap0_here ? raw_line[0][WordCodeW*word+:WordCodeW] :
             raw_line[1][WordCodeW*word+:WordCodeW];
@@ -110,7 +111,7 @@ module ldsp_fetch_buf (
       end
 
       always @(posedge clk) begin
-        code_q <= next_code;
+        if (cap0_here || cap1_here || flip_entry) code_q <= next_code;
         if (cap0_here) line_q <= fe_cap_line;
         else if (cap1_here) line_q <= fe_cap_line + 11'd1;
       end

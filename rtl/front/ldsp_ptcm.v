@@ -117,14 +117,14 @@ module ldsp_ptcm (
   reg  [CodeW-1:0] s2_data_q;
   reg  [CodeW-1:0] s2_code_q;
 
-  wire s1_holds = s1_v_q && (s1_op_q >= OpDmaMerge) && (s1_op_q != OpScrub);
-  wire s2_holds = s2_v_q && (s2_op_q >= OpDmaMerge) && (s2_op_q != OpScrub);
-  wire [1:0] hold;
-  wire [1:0] rmw_write;
-  wire s2_write;
+  wire             s1_holds = s1_v_q && (s1_op_q >= OpDmaMerge) && (s1_op_q != OpScrub);
+  wire             s2_holds = s2_v_q && (s2_op_q >= OpDmaMerge) && (s2_op_q != OpScrub);
+  wire [      1:0] hold;
+  wire [      1:0] rmw_write;
+  wire             s2_write;
 
-  assign hold[0] = (s1_holds && !s1_addr_q[1]) || (s2_holds && !s2_addr_q[1]);
-  assign hold[1] = (s1_holds && s1_addr_q[1]) || (s2_holds && s2_addr_q[1]);
+  assign hold[0]   = (s1_holds && !s1_addr_q[1]) || (s2_holds && !s2_addr_q[1]);
+  assign hold[1]   = (s1_holds && s1_addr_q[1]) || (s2_holds && s2_addr_q[1]);
   assign rmw_write = {2{s2_write}} & {s2_addr_q[1], !s2_addr_q[1]};
 
   // MERGE AND RE-ENCODE
@@ -189,17 +189,17 @@ module ldsp_ptcm (
   // Correctable words found by DMA reads and scrub reads queue here. A queue
   // takes no new read of its own client while it holds an entry, so the two
   // reads still in the pipe always fit.
-  wire                   s2_dma_read = s2_v_q && (s2_op_q == OpDma);
-  wire                   s2_scrub = s2_v_q && (s2_op_q == OpScrub);
-  wire                   rewrite_empty;
-  wire                   fix_empty;
-  wire [      AddrW-1:0] rewrite_addr;
-  wire [      AddrW-1:0] fix_addr;
-  wire                   rewrite_pop;
-  wire                   fix_pop;
+  wire s2_dma_read = s2_v_q && (s2_op_q == OpDma);
+  wire s2_scrub = s2_v_q && (s2_op_q == OpScrub);
+  wire rewrite_empty;
+  wire fix_empty;
+  wire [AddrW-1:0] rewrite_addr;
+  wire [AddrW-1:0] fix_addr;
+  wire rewrite_pop;
+  wire fix_pop;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                   rewrite_full;
-  wire                   fix_full;
+  wire rewrite_full;
+  wire fix_full;
   wire [QueueCountW-1:0] rewrite_count;
   wire [QueueCountW-1:0] fix_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -424,7 +424,7 @@ module ldsp_ptcm (
   end
 
   wire [2*CodeW-1:0] s1_line = s1_addr_q[1] ? odd_line : even_line;
-  wire [CodeW-1:0] s1_code = s1_addr_q[0] ? s1_line[2*CodeW-1:CodeW] : s1_line[CodeW-1:0];
+  wire [  CodeW-1:0] s1_code = s1_addr_q[0] ? s1_line[2*CodeW-1:CodeW] : s1_line[CodeW-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
