@@ -301,7 +301,9 @@ program words. A walk is a position counter, a pass counter and a counter of
 cycles since its last grant that stops at 0xFFFF. The walk requests whenever
 it is enabled and that counter has reached INTERVAL, so a new INTERVAL acts
 on the word already waited for, and a walk enabled after a long pause
-requests at once. The position and the wait restart only on a grant.
+requests at once. The position and the wait restart only on a grant. The
+TCM withholds the grant while its scrubber fix slot is full, so a walk never
+has more than one correctable word waiting to be rewritten.
 
 Data word w is requested at bank w[3:0] and row w[13:4]. Program word i is
 requested by its word index, which the program TCM splits into line bank
