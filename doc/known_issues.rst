@@ -82,6 +82,12 @@ Weaknesses found
   found.
 - ``make ci`` takes longer than the ten minutes it aims at, mostly in the
   mutant builds of the MAC unit testbench and of the top-level testbench.
+- A PIPE injection into an SB or LS slot register fires as soon as its stage
+  holds a bundle, also when that bundle has no operation in the slot. The
+  parity checks of those two slots are qualified by the slot's own valid bit,
+  so such a flip reaches no check, changes nothing and logs nothing. The VM
+  and VA checks include the valid bit and catch it. Found by reading the
+  checks while building the injection.
 - The reference model does not predict the log after a fatal halt, after a
   drain-time poison or for DMA events. The tests that make these events
   check the log fields themselves.
