@@ -175,8 +175,7 @@ module ldsp_lsu_tb;
       .ls_sb_err_ue   (ls_sb_err_ue),
       .ls_sb_err_syn  (ls_sb_err_syn),
       .ls_sb_err_idx  (ls_sb_err_idx),
-      .ij_par_fire    (1'b0),
-      .ij_index       (16'd0)
+      .ij_par_fire    (1'b0)
   );
 
   ldsp_dtcm u_dtcm (
