@@ -20,7 +20,11 @@ module ldsp_lsu_sva (
     input logic [ 3:0] stbuf_commit,
     input logic [ 3:0] stbuf_head,
     input logic [ 7:0] stbuf_valid,
-    input logic [ 7:0] stbuf_committed
+    input logic [ 7:0] stbuf_committed,
+    input logic        stbuf_drop,
+    input logic        ls_sb_err_ev,
+    input logic        ls_sb_err_ue,
+    input logic [ 2:0] ls_sb_err_idx
 );
 
   localparam int ENTRIES = 8;
@@ -76,6 +80,18 @@ module ldsp_lsu_sva (
       ls_drn_bank
   ));
 
+  // ENTRY ERRORS
+  // An entry error is reported once, by the drain that removes the entry.
+  a_entry_event_at_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ls_sb_err_ev |-> stbuf_drained && ls_sb_err_idx == stbuf_head[2:0]);
+
+  a_dropped_entry_logged :
+  assert property (@(posedge clk) disable iff (!rst_n) stbuf_drop |-> ls_sb_err_ev && ls_sb_err_ue);
+
+  a_drop_writes_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n) stbuf_drop |-> !ls_drn_req);
+
   // E1 REQUESTS
   a_no_request_while_blocked :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -114,5 +130,9 @@ bind ldsp_lsu ldsp_lsu_sva u_lsu_sva (
     .stbuf_commit    (u_stbuf.commit_ptr),
     .stbuf_head      (u_stbuf.head_ptr),
     .stbuf_valid     (u_stbuf.valid),
-    .stbuf_committed (u_stbuf.committed)
+    .stbuf_committed (u_stbuf.committed),
+    .stbuf_drop      (u_stbuf.drop),
+    .ls_sb_err_ev    (ls_sb_err_ev),
+    .ls_sb_err_ue    (ls_sb_err_ue),
+    .ls_sb_err_idx   (ls_sb_err_idx)
 );

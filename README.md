@@ -58,8 +58,13 @@ What is in the RTL and exercised by the tests today:
   one access over eight or nine banks, with linear, circular and bit-reversed
   post-modify through two address generators.
 - A store buffer of eight entries with SECDED on data, address and masks and
-  triplicated, voted flags, drained in order after commit, with ECC
-  read-modify-write and the poison code for partial words.
+  triplicated, voted flags, drained in order after commit, with every word
+  corrected on its way to the bank, ECC read-modify-write and the poison code
+  for partial words.
+- Data TCM banks that run an atomic repair (read, hold, write back only if
+  correctable), a raw injection and a scrubber read next to core, drain and
+  DMA traffic, and rewrite every word that a DMA read or the scrubber found
+  correctable.
 - The vector MAC (real and complex operations, conjugate and broadcast forms,
   saturating 40-bit accumulate, read-out with shift, convergent rounding and
   saturation) and the vector ALU (arithmetic, shifts, compares, select,
