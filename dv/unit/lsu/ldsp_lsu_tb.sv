@@ -1033,8 +1033,11 @@ module ldsp_lsu_tb;
     assign bank_we[b] = u_dtcm.g_bank[b].u_bank.u_data.en_i && u_dtcm.g_bank[b].u_bank.u_data.we_i;
   end
 
+  int fix_writes = 0;
+
   always @(posedge clk) begin
     for (int b = 0; b < 16; b++) if (rst_n && bank_we[b]) bank_writes[b]++;
+    fix_writes += $countones(u_dtcm.dfix_win | u_dtcm.sfix_win);
   end
 
   // REQUEST PORTS
@@ -1175,6 +1178,7 @@ module ldsp_lsu_tb;
     $display("ops committed %0d trapped %0d loads %0d hold cycles %0d", committed_count,
              trapped_count, load_count, hold_cycles);
     $display("DMA beats %0d, longest wait %0d cycles", dma_beats, dma_max_wait);
+    $display("scrubber reads %0d, repair slot writes %0d", scrub_responses, fix_writes);
     check_coverage();
     $display("control upsets %0d, store buffer errors %0d", upsets, sb_events);
     if (sb_expect.size() != 0) fail($sformatf("%0d store buffer errors missing", sb_expect.size()));

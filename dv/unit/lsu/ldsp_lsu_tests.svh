@@ -425,7 +425,7 @@ task automatic run_tests();
   test_dma_against_drains();
   dma_enable   = 1;
   upset_enable = 1;
-  test_random(8000);
+  test_random_with_errors(8000);
   test_random(4000, 32'h2800, 32'h2a00);
   upset_enable = 0;
   test_squash();
@@ -789,4 +789,62 @@ task automatic test_three_way();
     fail($sformatf("three-way word is %h, expected %h", bd_read(word), ref_encode(model_word(word))));
   word_state[word] = 0;
   bubble_percent = 20;
+endtask
+
+// ERRORS AND REPAIR TRAFFIC BESIDE RANDOM ACCESSES
+// Bits flip in the DMA half of the array, while the scrubber walks it and
+// repairs and injections arrive at random. Only clean words are flipped, so
+// a word the model calls clean is clean, and one it calls correctable may
+// already have been rewritten.
+bit agents_on = 0;
+int injecting = -1;
+
+function automatic int dma_half_word();
+  return $urandom_range(CORE_TOP / 4, WORDS - 1);
+endfunction
+
+task automatic error_agents();
+  int scrub_word = CORE_TOP / 4;
+  fork
+    while (agents_on) begin
+      @(negedge clk);
+      if ($urandom_range(0, 99) < 4) begin
+        int w = dma_half_word();
+        if (word_state[w] == 0 && w != injecting) inject_flip(w, $urandom_range(0, 38));
+      end
+    end
+    while (agents_on) begin
+      repeat ($urandom_range(0, 6)) @(posedge clk);
+      request_scrub(scrub_word);
+      scrub_word = scrub_word == WORDS - 1 ? CORE_TOP / 4 : scrub_word + 1;
+    end
+    while (agents_on) begin
+      int w = dma_half_word();
+      repeat ($urandom_range(10, 60)) @(posedge clk);
+      request_repair(w);
+    end
+    while (agents_on) begin
+      int w = dma_half_word();
+      repeat ($urandom_range(40, 200)) @(posedge clk);
+      if (word_state[w] == 0) begin
+        injecting = w;
+        request_injection(w, 39'd1 << $urandom_range(0, 38));
+        if (word_state[w] == 0) word_state[w] = 1;
+        injecting = -1;
+      end
+    end
+  join
+endtask
+
+task automatic test_random_with_errors(input int count);
+  agents_on = 1;
+  fork
+    begin
+      test_random(count);
+      agents_on = 0;
+    end
+    error_agents();
+  join
+  repeat (20) @(posedge clk);
+  if (scrub_expect.size() != 0) fail("scrub responses missing");
 endtask
