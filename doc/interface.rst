@@ -553,10 +553,14 @@ Requests that meet
 The store buffer, the DMA port, the core, the scrubber and the repair
 sequences share the banks of both TCMs. Each data TCM bank grants one
 requester per cycle in this order: a read-modify-write already holding the
-bank, a repair, an injection, a DMA beat that lost the bank in the previous cycle, the store
-drain when the buffer is full or its oldest committed entry has waited eight
-cycles (a promoted drain), the core access in E1, a DMA beat, the store drain,
-and the scrubber. The outcomes seen at the ports follow.
+bank, the repair of a replayed bundle's word, a DMA beat that has waited eight
+cycles, the rewrite of a word that a DMA read found correctable, the
+scrubber's fix, an injection, a DMA beat that lost the bank to the core access
+or a drain, the store drain when the buffer is full or its oldest committed
+entry has waited eight cycles (a promoted drain), the core access in E1, a DMA
+beat, the store drain, and the scrubber. While the core access waits, no
+requester below it starts a read-modify-write on its banks. The outcomes seen
+at the ports follow.
 
 .. list-table::
    :header-rows: 1
@@ -567,14 +571,16 @@ and the scrubber. The outcomes seen at the ports follow.
    * - A core load and a DMA write on one word in one cycle
      - The bank arbiter orders them. The core access in E1 ranks above a
        fresh DMA beat, so the load returns the old value, but a DMA beat that
-       already lost once ranks above the load, which then returns the new
-       value. Software must treat the order as free.
+       already lost to the core or a drain, or has waited eight cycles, ranks
+       above the load, which then returns the new value. Software must treat
+       the order as free.
    * - A committed store not yet drained and a DMA read of its word
      - DMA does not see the store buffer. The read returns the value before
        the store, which becomes visible to DMA when it drains.
    * - A store drain and a DMA write on one word
      - A promoted drain goes first, otherwise the DMA beat goes first. A
-       DMA beat that lost once goes ahead of either. Bytes written by both
+       DMA beat that lost to the core or a drain, or has waited eight cycles,
+       goes ahead of either. Bytes written by both
        end with the later writer's value, and bytes written by only one keep
        that one's value.
    * - A core load after an older store to the same bytes

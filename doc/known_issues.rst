@@ -60,11 +60,10 @@ Weaknesses found
   when one drain poisons two words the second event is missing from ERRCNT
   and ELOG (both words are still written with the poison code). This ends
   when error control takes both slots.
-- A DMA beat waits past the specification's 16 cycles if five or more
-  repairs and injections land on its two banks while it waits. The repair
-  sequencer, the DMA-read rewrite and the scrubber's fix give at most one
-  each per bank, so only a software stream of injections at one bank can
-  cause it. Found by reading the arbiter.
+- A DMA beat whose two words are both poisoned by a partial write reports
+  one event, because the AXI slave has one error slot and error control
+  takes one. The data TCM already returns both syndromes. Found by reading
+  the DMA response path.
 - A correctable upset in two control words in the same cycle is corrected in
   both but logged once.
 - Yosys flattens the ``ldsp_tmr_reg`` wrapper, so the three copies of each

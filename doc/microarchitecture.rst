@@ -165,10 +165,12 @@ Bank and port arbitration
 Each data TCM bank grants one requester per cycle:
 
 #. a read-modify-write already holding the bank,
-#. a repair, from the repair sequencer first, then the rewrite of a word that
-   a DMA read found correctable, then the scrubber's fix,
+#. a repair from the repair sequencer,
+#. a DMA beat that has waited eight cycles,
+#. a repair for the rewrite of a word that a DMA read found correctable, then
+   the scrubber's fix,
 #. an injection,
-#. a DMA beat that lost the bank in the previous cycle,
+#. a DMA beat that has lost the bank to the core access or a drain,
 #. the store drain when the buffer is full or its oldest committed entry has
    waited eight cycles,
 #. the core access in E1,
@@ -177,7 +179,11 @@ Each data TCM bank grants one requester per cycle:
 #. the scrubber.
 
 The core access and the drain are granted whole or not at all. A DMA beat
-therefore loses a bank at most once to the core or the drain. Repairs,
+therefore loses a bank at most once to the core or the drain. A beat that
+waits only for a held bank is not promoted, and while the core access waits,
+no requester below it starts a read-modify-write on its banks. A stream of
+partial DMA writes therefore delays a load by at most the hold in progress.
+A promoted or aged beat keeps its banks reserved while it waits. Repairs,
 injections and scrubber reads use one bank each, so several of them can be
 granted in one cycle on different banks.
 
@@ -203,13 +209,10 @@ busy:
 
 Every correctable word found by a DMA read or the scrubber is therefore
 rewritten, and no slot ever holds two words. A DMA read held off this way
-counts as a loss and ranks as a retry in the next cycle. A beat waits at most
-two cycles for a read-modify-write that already holds a bank, and each
-repair or injection granted on one of its banks while it waits adds three
-cycles. The repair sequencer and the injection register issue one request at
-a time, and each bank holds at most one rewrite and one scrubber fix. A beat
-can therefore pass 16 cycles only when five or more repairs and injections
-land on its two banks during one wait.
+does not reserve its banks, even when aged, so the slot's repair can take
+them first. After eight cycles of waiting a beat ranks below only a hold in
+progress (two cycles) and the sequencer's repair (three cycles), which keeps
+every wait within 16 cycles.
 
 The drain reports words it poisons in two event slots per cycle
 (``dt_poison_ev[1:0]``), the lowest and the highest bank of the drain. A
@@ -515,7 +518,7 @@ synthesis.
      - about 4 cycles (specification's limit 16)
      - a beat loses at most once to the core or the drain, then waits only
        for a read-modify-write holding the bank, a repair or an injection,
-       3 cycles each
+       and after eight cycles only for a hold or the sequencer's repair
    * - MAC-slot use in the 32-tap complex FIR
      - 97 % (specification's target 85 %)
      - 64 output blocks of 64 MAC operations and two read-outs, with loads

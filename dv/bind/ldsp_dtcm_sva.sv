@@ -16,6 +16,12 @@ module ldsp_dtcm_sva (
     input logic        dt_dma_gnt,
     input logic        dt_dma_rsp,
     input logic        dma_lost_q,
+    input logic        dma_retry,
+    input logic        dma_aged,
+    input logic        dma_win,
+    input logic        drn_win,
+    input logic [15:0] dma_part_mask,
+    input logic [15:0] ls_drn_part,
     input logic [15:0] rep_here,
     input logic [15:0] dfix_win,
     input logic [15:0] sfix_win,
@@ -89,17 +95,24 @@ module ldsp_dtcm_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
     dt_drn_gnt |-> (ls_drn_bank & (bank_en & ~drn_owned)) == 16'd0);
 
+  wire [15:0] dma_reserved = dma_retry || dma_aged ? dma_mask : 16'd0;
+  wire [15:0] core_waiting = ls_core_req_e1 && !dt_core_gnt_e1 ? ls_core_bank_e1 : 16'd0;
+
   a_core_denial_justified :
   assert property (@(posedge clk) disable iff (!rst_n)
     ls_core_req_e1 && !dt_core_gnt_e1 |->
-      (ls_core_bank_e1 & (rmw_hold | fix_owned | ij_owned | drn_owned |
-                          (dma_lost_q ? dma_mask : 16'd0))) != 16'd0);
+      (ls_core_bank_e1 & (rmw_hold | fix_owned | ij_owned | drn_owned | dma_reserved)) != 16'd0);
 
   a_drain_denial_justified :
   assert property (@(posedge clk) disable iff (!rst_n)
     ls_drn_req && !dt_drn_gnt |->
-      (ls_drn_bank & (rmw_hold | fix_owned | ij_owned | core_owned | dma_owned |
-                      (dma_lost_q && axi_dt_req ? dma_mask : 16'd0))) != 16'd0);
+      ((ls_drn_bank & (rmw_hold | fix_owned | ij_owned | core_owned | dma_owned | dma_reserved)) |
+       (ls_drn_part & core_waiting)) != 16'd0);
+
+  // A waiting core access sees no new read-modify-write from below it on its banks.
+  a_core_wait_blocks_rmw :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (core_waiting & ((dma_win ? dma_part_mask : 16'd0) | (drn_win ? ls_drn_part : 16'd0))) == 16'd0);
 
   // REPAIR SLOTS
   // A finding never lands on a slot that holds another word.
@@ -119,13 +132,21 @@ module ldsp_dtcm_sva (
   // DMA WAIT BOUND
   a_dma_retry_wins :
   assert property (@(posedge clk) disable iff (!rst_n)
-    axi_dt_req && dma_lost_q && !dma_read_blocked &&
-      (dma_mask & (rmw_hold | fix_owned | ij_owned)) == 16'd0 |-> dt_dma_gnt);
+    dma_retry && !dma_read_blocked && (dma_mask & (rmw_hold | fix_owned | ij_owned)) == 16'd0
+      |-> dt_dma_gnt);
+
+  a_dma_aged_wins :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dma_aged && (dma_mask & (rmw_hold | rep_here)) == 16'd0 |-> dt_dma_gnt);
 
   // A waiting retry keeps its banks, so no lower requester can start an RMW there.
   a_dma_retry_reserves :
   assert property (@(posedge clk) disable iff (!rst_n)
-    axi_dt_req && dma_lost_q |-> ((core_owned | drn_owned | scr_owned) & dma_mask) == 16'd0);
+    dma_retry || dma_aged |-> ((core_owned | drn_owned | scr_owned) & dma_mask) == 16'd0);
+
+  a_dma_aged_reserves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dma_aged |-> ((dfix_win | sfix_win | ij_owned) & dma_mask) == 16'd0);
 
   int dma_wait;
 
@@ -216,6 +237,12 @@ bind ldsp_dtcm ldsp_dtcm_sva u_dtcm_sva (
     .dt_dma_gnt(dt_dma_gnt),
     .dt_dma_rsp(dt_dma_rsp),
     .dma_lost_q(dma_lost_q),
+    .dma_retry(dma_retry),
+    .dma_aged(dma_aged),
+    .dma_win(dma_win),
+    .drn_win(drn_win),
+    .dma_part_mask(dma_part_mask),
+    .ls_drn_part(ls_drn_part),
     .rep_here(rep_here),
     .dfix_win(dfix_win),
     .sfix_win(sfix_win),

@@ -72,6 +72,7 @@ module ldsp_dtcm (
   localparam integer CODE_W = LDSP_DCODE_W;
   localparam integer PAIR_W = BANK_W - 1;
   localparam integer ADDR_W = LDSP_DADDR_W;
+  localparam [3:0] AGE_LIMIT = 4'd8;  // DMA wait before it outranks the internal repairs
 
   integer i;
   integer bank;
@@ -118,6 +119,7 @@ module ldsp_dtcm (
   wire [BANKS-1:0] ij_mask = {{(BANKS - 1) {1'b0}}, 1'b1} << ij_dt_bank;
   wire [BANKS-1:0] scr_mask = {{(BANKS - 1) {1'b0}}, 1'b1} << scr_dt_bank;
   reg dma_lost_q;
+  reg [3:0] dma_age_q;
 
   // SLOT CONFLICTS
   // A DMA read waits while one of its banks has a rewrite pending, or a read
@@ -140,39 +142,69 @@ module ldsp_dtcm (
 
   // ARBITRATION
   // Requesters are served in priority order, each granted whole when none of
-  // its banks is taken by a higher one. A DMA beat that lost keeps its banks
-  // reserved even when it cannot be granted yet, to bound its wait.
+  // its banks is taken by a higher one. A DMA beat that lost to the core or a
+  // drain is promoted, and one that has waited AGE_LIMIT cycles ranks just
+  // below the replay repair. Both keep their banks reserved even when they
+  // cannot be granted yet, to bound the wait. An aged read that waits for a
+  // rewrite slot reserves nothing, so the slot's repair can go first.
+  wire dma_part_low = axi_dt_we && axi_dt_wstrb[3:0] != 4'hf && axi_dt_wstrb[3:0] != 4'h0;
+  wire dma_part_high = axi_dt_we && axi_dt_wstrb[7:4] != 4'hf && axi_dt_wstrb[7:4] != 4'h0;
+  wire [BANKS-1:0] dma_part_mask = dma_mask & {(BANKS / 2) {dma_part_high, dma_part_low}};
   wire [BANKS-1:0] taken_hold = rmw_hold;
   wire rep_win = rp_dt_req && !(|(rep_mask & taken_hold));
   wire [BANKS-1:0] rep_here = rep_win ? rep_mask : {BANKS{1'b0}};
-  wire [BANKS-1:0] dfix_win = dfix_v & ~taken_hold & ~rep_here;
-  wire [BANKS-1:0] sfix_win = sfix_v & ~taken_hold & ~rep_here & ~dfix_win;
-  wire [BANKS-1:0] taken_rep = taken_hold | rep_here | dfix_win | sfix_win;
+  wire [BANKS-1:0] taken_fix = taken_hold | rep_here;
+  wire dma_aged = axi_dt_req && dma_age_q == AGE_LIMIT && !dma_read_blocked;
+  wire dma_aged_win = dma_aged && !(|(dma_mask & taken_fix));
+  wire [BANKS-1:0] taken_aged = taken_fix | (dma_aged ? dma_mask : {BANKS{1'b0}});
+  wire [BANKS-1:0] dfix_win = dfix_v & ~taken_aged;
+  wire [BANKS-1:0] sfix_win = sfix_v & ~taken_aged & ~dfix_win;
+  wire [BANKS-1:0] taken_rep = taken_aged | dfix_win | sfix_win;
   wire ij_win = ij_dt_req && !(|(ij_mask & taken_rep));
   wire [BANKS-1:0] taken_ij = taken_rep | (ij_win ? ij_mask : {BANKS{1'b0}});
-  wire dma_retry = axi_dt_req && dma_lost_q;
+  wire dma_retry = axi_dt_req && dma_lost_q && !dma_aged;
   wire dma_retry_win = dma_retry && !dma_read_blocked && !(|(dma_mask & taken_ij));
   wire [BANKS-1:0] taken_retry = taken_ij | (dma_retry ? dma_mask : {BANKS{1'b0}});
   wire drn_urgent_win = ls_drn_req && ls_drn_urgent && !(|(ls_drn_bank & taken_retry));
   wire [BANKS-1:0] taken_urgent = taken_retry | (drn_urgent_win ? ls_drn_bank : {BANKS{1'b0}});
   wire core_win = ls_core_req_e1 && !(|(ls_core_bank_e1 & taken_urgent));
   wire [BANKS-1:0] taken_core = taken_urgent | (core_win ? ls_core_bank_e1 : {BANKS{1'b0}});
-  wire dma_win = axi_dt_req && !dma_lost_q && !dma_read_blocked && !(|(dma_mask & taken_core));
+
+  // While the core access waits, nothing below it starts a read-modify-write
+  // on its banks, so a stream of partial writes cannot hold it off.
+  wire [BANKS-1:0] core_reserved = ls_core_req_e1 && !core_win ? ls_core_bank_e1 : {BANKS{1'b0}};
+  wire dma_fresh = axi_dt_req && !dma_lost_q && !dma_aged;
+  wire dma_win = dma_fresh && !dma_read_blocked && !(|(dma_mask & taken_core)) &&
+                 !(|(dma_part_mask & core_reserved));
   wire [BANKS-1:0] taken_dma = taken_core | (dma_win ? dma_mask : {BANKS{1'b0}});
-  wire drn_win = ls_drn_req && !ls_drn_urgent && !(|(ls_drn_bank & taken_dma));
+  wire drn_win = ls_drn_req && !ls_drn_urgent && !(|(ls_drn_bank & taken_dma)) &&
+                 !(|(ls_drn_part & core_reserved));
   wire [BANKS-1:0] taken_drn = taken_dma | (drn_win ? ls_drn_bank : {BANKS{1'b0}});
   wire scr_win = scr_dt_req && !scr_blocked && !(|(scr_mask & taken_drn));
 
   assign dt_rp_gnt = rep_win;
   assign dt_ij_gnt = ij_win;
-  assign dt_dma_gnt = dma_retry_win || dma_win;
+  assign dt_dma_gnt = dma_aged_win || dma_retry_win || dma_win;
   assign dt_drn_gnt = drn_urgent_win || drn_win;
   assign dt_core_gnt_e1 = core_win;
   assign dt_scr_gnt = scr_win;
 
+  // DMA PROMOTION AND AGE
+  // Only a loss to the core or a drain promotes a beat. One that waits for a
+  // held bank stays below the core, so the core access gets the bank first.
+  wire [BANKS-1:0] core_drain_owned = (core_win ? ls_core_bank_e1 : {BANKS{1'b0}}) |
+                                      (dt_drn_gnt ? ls_drn_bank : {BANKS{1'b0}});
+  wire dma_waiting = axi_dt_req && !dt_dma_gnt;
+
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) dma_lost_q <= 1'b0;
-    else dma_lost_q <= axi_dt_req && !dt_dma_gnt;
+    if (!rst_n) begin
+      dma_lost_q <= 1'b0;
+      dma_age_q  <= 4'd0;
+    end else begin
+      dma_lost_q <= dma_waiting && (dma_lost_q || |(dma_mask & core_drain_owned));
+      if (!dma_waiting) dma_age_q <= 4'd0;
+      else if (dma_age_q != AGE_LIMIT) dma_age_q <= dma_age_q + 4'd1;
+    end
   end
 
   // DMA WRITE WORDS

@@ -420,6 +420,8 @@ task automatic run_tests();
   test_straddle();
   test_stbuf_inject();
   test_three_way();
+  test_load_against_dma();
+  test_dma_against_injections();
   test_parity();
   test_drain_starve();
   test_dma_against_drains();
@@ -847,4 +849,49 @@ task automatic test_random_with_errors(input int count);
   join
   repeat (20) @(posedge clk);
   if (scrub_expect.size() != 0) fail("scrub responses missing");
+endtask
+
+// A LOAD AGAINST A STREAM OF PARTIAL DMA WRITES ON ITS BANK
+// Each beat waits for the previous beat's hold, so without the core's
+// reservation the stream would keep the load in E1 for its whole length.
+task automatic test_load_against_dma();
+  int longest = 0;
+  int run = 0;
+  drain_all();
+  bubble_percent = 0;
+  for (int i = 0; i < 24; i++)
+  dma_directed.push_back('{1, 13'((32'h9c00 >> 3) + i * 8), {$urandom, $urandom}, 8'h01});
+  repeat (6) @(posedge clk);
+  for (int i = 0; i < 4; i++) push(make_op(LDSP_LS_LW, 32'h5c80 + 32'(i) * 64, '0));
+  while (pending.size() != 0 || r_v || e1_v) begin
+    @(posedge clk);
+    run = ls_hold_e1 ? run + 1 : 0;
+    if (run > longest) longest = run;
+  end
+  wait_dma_idle();
+  drain_all();
+  $display("load held %0d cycles at most by partial DMA writes", longest);
+  if (longest > 3) fail($sformatf("load held %0d cycles by a stream of partial DMA writes", longest));
+  bubble_percent = 20;
+endtask
+
+// A DMA BEAT AGAINST BACK-TO-BACK INJECTIONS ON ITS BANK
+// Injections rank above a fresh or promoted beat, so only its age lets it in.
+task automatic test_dma_against_injections();
+  int granted_at = -1;
+  int injections = 0;
+  drain_all();
+  dma_directed.push_back('{1, 13'(32'h9e00 >> 3), {$urandom, $urandom}, 8'hff});
+  fork
+    for (int i = 0; i < 8; i++) begin
+      request_injection((32'h9e40 >> 2) + i * 16, 39'd0);
+      injections++;
+    end
+    while (granted_at < 0) begin
+      @(posedge clk);
+      if (dt_dma_gnt && axi_dt_addr == 13'(32'h9e00 >> 3)) granted_at = injections;
+    end
+  join
+  wait_dma_idle();
+  if (granted_at >= 8) fail("DMA beat waited for every injection");
 endtask
