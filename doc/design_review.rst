@@ -174,7 +174,7 @@ failing case with it.
      - A DMA beat is promoted only after it lost to the core access or a
        drain. While the core access waits for a held bank, no lower-ranked
        requester starts a read-modify-write on any bank it needs.
-     - no test yet
+     - ``dv/unit/lsu`` (a load against a stream of partial DMA writes)
    * - DR-20
      - Partial DMA writes that alternate between the two program TCM line
        banks keep one of them held at all times, and a redirect fetch, which
@@ -209,7 +209,8 @@ failing case with it.
      - The DMA rewrite client holds both words of a beat, and no further DMA
        read is granted while it is full. The scrubber waits for its fix slot
        before its next read.
-     - no test yet
+     - ``dv/unit/lsu`` (DMA reads and scrubber reads back to back on
+       correctable words)
    * - DR-24
      - A DMA beat waits behind a promoted drain, a replay repair, a DMA
        rewrite, a scrubber fix and an injection on one bank, 18 cycles in all.
@@ -217,7 +218,8 @@ failing case with it.
      - A DMA beat that has waited eight cycles ranks above the injection and
        the DMA rewrite and scrubber fix clients. Only the replay repair and a
        hold already in progress stay above it.
-     - no test yet
+     - ``dv/unit/lsu`` (a DMA beat against back-to-back injections), and
+       the wait bound checked in ``ldsp_dtcm_sva``
    * - DR-25
      - One cycle can produce four poison events: the two edge words of a
        straddling drain and two partial words of a DMA beat. Two event
@@ -225,4 +227,4 @@ failing case with it.
      - low
      - The drain and the DMA port each report up to two words per cycle in
        their own event slots, and every slot counts in ERRCNT.
-     - no test yet
+     - ``dv/unit/lsu`` for the drain. The DMA half is not built yet
