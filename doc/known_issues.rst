@@ -50,6 +50,20 @@ These top-level tests fail and are listed in ``dv/tests/known_fail.list``:
 Weaknesses found
 ----------------
 
+- A continuous stream of partial DMA writes to one program TCM bank holds off
+  redirect fetches for as long as it lasts, because a read-modify-write that
+  holds the bank ranks above every fetch. Found by reading the arbiter.
+- The data TCM reports drain poison in two event slots per cycle, but error
+  control still takes one. The top level passes the first active slot, so
+  when one drain poisons two words the second event is missing from ERRCNT
+  and ELOG (both words are still written with the poison code). This ends
+  when error control takes both slots.
+- A DMA beat whose two words are both poisoned by a partial write reports
+  one event, because the AXI slave has one error slot and error control
+  takes one. The data TCM already returns both syndromes. Found by reading
+  the DMA response path.
+- A correctable upset in two control words in the same cycle is corrected in
+  both but logged once.
 - Yosys flattens the ``ldsp_tmr_reg`` wrapper, so the three copies of each
   store-buffer flag survive synthesis only through the ``keep`` attributes on
   the registers and their processes. ``dv/unit/tmr`` checks this on the

@@ -420,12 +420,14 @@ task automatic run_tests();
   test_straddle();
   test_stbuf_inject();
   test_three_way();
+  test_load_against_dma();
+  test_dma_against_injections();
   test_parity();
   test_drain_starve();
   test_dma_against_drains();
   dma_enable   = 1;
   upset_enable = 1;
-  test_random(8000);
+  test_random_with_errors(8000);
   test_random(4000, 32'h2800, 32'h2a00);
   upset_enable = 0;
   test_squash();
@@ -789,4 +791,107 @@ task automatic test_three_way();
     fail($sformatf("three-way word is %h, expected %h", bd_read(word), ref_encode(model_word(word))));
   word_state[word] = 0;
   bubble_percent = 20;
+endtask
+
+// ERRORS AND REPAIR TRAFFIC BESIDE RANDOM ACCESSES
+// Bits flip in the DMA half of the array, while the scrubber walks it and
+// repairs and injections arrive at random. Only clean words are flipped, so
+// a word the model calls clean is clean, and one it calls correctable may
+// already have been rewritten.
+bit agents_on = 0;
+int injecting = -1;
+
+function automatic int dma_half_word();
+  return $urandom_range(CORE_TOP / 4, WORDS - 1);
+endfunction
+
+task automatic error_agents();
+  int scrub_word = CORE_TOP / 4;
+  fork
+    while (agents_on) begin
+      @(negedge clk);
+      if ($urandom_range(0, 99) < 4) begin
+        int w = dma_half_word();
+        if (word_state[w] == 0 && w != injecting) inject_flip(w, $urandom_range(0, 38));
+      end
+    end
+    while (agents_on) begin
+      repeat ($urandom_range(0, 6)) @(posedge clk);
+      request_scrub(scrub_word);
+      scrub_word = scrub_word == WORDS - 1 ? CORE_TOP / 4 : scrub_word + 1;
+    end
+    while (agents_on) begin
+      int w = dma_half_word();
+      repeat ($urandom_range(10, 60)) @(posedge clk);
+      request_repair(w);
+    end
+    while (agents_on) begin
+      int w = dma_half_word();
+      repeat ($urandom_range(40, 200)) @(posedge clk);
+      if (word_state[w] == 0) begin
+        injecting = w;
+        request_injection(w, 39'd1 << $urandom_range(0, 38));
+        if (word_state[w] == 0) word_state[w] = 1;
+        injecting = -1;
+      end
+    end
+  join
+endtask
+
+task automatic test_random_with_errors(input int count);
+  agents_on = 1;
+  fork
+    begin
+      test_random(count);
+      agents_on = 0;
+    end
+    error_agents();
+  join
+  repeat (20) @(posedge clk);
+  if (scrub_expect.size() != 0) fail("scrub responses missing");
+endtask
+
+// A LOAD AGAINST A STREAM OF PARTIAL DMA WRITES ON ITS BANK
+// Each beat waits for the previous beat's hold, so without the core's
+// reservation the stream would keep the load in E1 for its whole length.
+task automatic test_load_against_dma();
+  int longest = 0;
+  int run = 0;
+  drain_all();
+  bubble_percent = 0;
+  for (int i = 0; i < 24; i++)
+  dma_directed.push_back('{1, 13'((32'h9c00 >> 3) + i * 8), {$urandom, $urandom}, 8'h01});
+  repeat (6) @(posedge clk);
+  for (int i = 0; i < 4; i++) push(make_op(LDSP_LS_LW, 32'h5c80 + 32'(i) * 64, '0));
+  while (pending.size() != 0 || r_v || e1_v) begin
+    @(posedge clk);
+    run = ls_hold_e1 ? run + 1 : 0;
+    if (run > longest) longest = run;
+  end
+  wait_dma_idle();
+  drain_all();
+  $display("load held %0d cycles at most by partial DMA writes", longest);
+  if (longest > 3) fail($sformatf("load held %0d cycles by a stream of partial DMA writes", longest));
+  bubble_percent = 20;
+endtask
+
+// A DMA BEAT AGAINST BACK-TO-BACK INJECTIONS ON ITS BANK
+// Injections rank above a fresh or promoted beat, so only its age lets it in.
+task automatic test_dma_against_injections();
+  int granted_at = -1;
+  int injections = 0;
+  drain_all();
+  dma_directed.push_back('{1, 13'(32'h9e00 >> 3), {$urandom, $urandom}, 8'hff});
+  fork
+    for (int i = 0; i < 8; i++) begin
+      request_injection((32'h9e40 >> 2) + i * 16, 39'd0);
+      injections++;
+    end
+    while (granted_at < 0) begin
+      @(posedge clk);
+      if (dt_dma_gnt && axi_dt_addr == 13'(32'h9e00 >> 3)) granted_at = injections;
+    end
+  join
+  wait_dma_idle();
+  if (granted_at >= 8) fail("DMA beat waited for every injection");
 endtask
