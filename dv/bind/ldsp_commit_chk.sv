@@ -31,6 +31,7 @@ module ldsp_commit_chk (
 
   longint cycle = 0;
   int irq_wait = 0;  // cycles an enabled interrupt has been pending
+  bit replay_open = 0;  // a replay was seen and its bundle has not committed or trapped
   logic [7:0] irq_seen;  // lines seen over the last few cycles
 
   localparam integer IRQ_LATENCY = 6;
@@ -145,12 +146,27 @@ module ldsp_commit_chk (
 
     // HALT REQUEST, the bundle does not commit
     if (cm_trc_halt && !cm_trc_commit && !cm_trc_trap && !cm_trc_irq) begin
+      if (replay_open) mismatch("halt", "after the replayed bundle", "during its replay");
       expect_bits("halted pc", cm_trc_pc, iss_pc);
       iss_halt_request();
+      iss_halt_cycle.push_back(cycle);
+      return;
+    end
+
+    // REPLAY
+    // A trace event with no outcome marks a squash for replay. The model runs the replays
+    // itself when the bundle finally commits or traps, so only the PC is checked here.
+    if (!cm_trc_commit && !cm_trc_trap && !cm_trc_irq) begin
+      iss_replay_marks++;
+      replay_open = 1;
+      expect_bits("replayed pc", cm_trc_pc, iss_pc);
       return;
     end
 
     // INTERRUPT OR BUNDLE
+    if (cm_trc_irq && replay_open)
+      mismatch("interrupt", "after the replayed bundle", "during its replay");
+    replay_open = 0;
     if (cm_trc_irq) begin
       line = int'(cm_trc_cause[4:0]) - 16;
       iss_irq_lines = sync_irq | irq_seen;
@@ -183,12 +199,19 @@ module ldsp_commit_chk (
       expect_bits("writes of a bundle that did not commit",
                   {cm_trc_swe, cm_trc_vwe, cm_trc_awe, cm_trc_st_v}, 0);
     end
+    // A replayed bundle commits before a pending interrupt, however long that waited.
+    if (r.commit && irq_wait > IRQ_LATENCY && r.replays == 0)
+      mismatch("interrupt latency", "interrupt taken", "bundle committed");
     if (r.commit) begin
       iss_commits++;
       iss_commit_cycle.push_back(cycle);
       iss_commit_pc.push_back(r.pc);
+      iss_commit_replays.push_back(r.replays);
+    end else if (r.irq) begin
+      iss_irq_cycle.push_back(cycle);
     end else if (r.trap) begin
       iss_traps++;
+      iss_trap_cycle.push_back(cycle);
     end
     if (iss_check_errors != 0 || trace_on) $display("[%0d] %s", cycle, iss_describe(r));
   endfunction
@@ -200,8 +223,6 @@ module ldsp_commit_chk (
     iss_irq_lines = sync_irq;
     if (iss_halted || iss_irq_line() < 0) irq_wait = 0;
     else irq_wait++;
-    if (cm_trc_v && cm_trc_commit && irq_wait > IRQ_LATENCY)
-      mismatch("interrupt latency", "interrupt taken", "bundle committed");
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
@@ -209,8 +230,11 @@ module ldsp_commit_chk (
       cycle <= 0;
       irq_wait <= 0;
       irq_seen <= '0;
+      replay_open <= 0;
+      iss_cycle = 0;
     end else begin
       cycle <= cycle + 1;
+      iss_cycle = cycle + 1;
       irq_seen <= sync_irq;
       if (iss_check_on) begin
         watch_interrupts();

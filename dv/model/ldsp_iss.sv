@@ -30,6 +30,8 @@ package ldsp_iss_pkg;
     logic [255:0]      st_data;
     logic [31:0]       st_be;
     logic              ecc;      // precise ECC trap, logged
+    logic              replay;   // correctable error, the bundle runs again
+    logic [1:0]        replays;  // replays ahead of this outcome
   } iss_result_t;
 
   // ARCHITECTURAL STATE
@@ -61,6 +63,21 @@ package ldsp_iss_pkg;
   logic [31:0] iss_trec_pc;
   logic [31:0] iss_errcnt[LDSP_NARRAYS];
   bit iss_errirq;
+  localparam int ISS_REPLAY_LIMIT = 2;  // replays of one bundle in a row
+
+  logic [31:0] iss_replays;  // the REPLAYS counter
+  int iss_head_replays;  // replays of the bundle at the committed PC
+
+  // UPSETS THAT LAND DURING A REPLAY
+  // A test that flips a word between the detection and the repair tells the model here, and
+  // the flip is applied ahead of the repair of the next replay.
+  typedef struct {
+    logic [3:0]  array;
+    int          index;
+    logic [71:0] mask;
+  } iss_upset_t;
+
+  iss_upset_t iss_replay_upsets[$];
 
   // CHECK STATUS, shared by the commit checker and the testbench
   bit iss_check_on;
@@ -70,8 +87,14 @@ package ldsp_iss_pkg;
   int iss_traps;
   int iss_irqs;
   int iss_refetches;
+  int iss_replay_marks;  // trace events that showed a replay
+  longint iss_cycle;  // checker cycle, the stamp of the cycle now running
   longint iss_commit_cycle[$];  // cycle of every committed bundle, in order
   logic [14:0] iss_commit_pc[$];
+  logic [1:0] iss_commit_replays[$];
+  longint iss_irq_cycle[$];  // interrupts and halts taken before a bundle
+  longint iss_halt_cycle[$];
+  longint iss_trap_cycle[$];
 
   // SECDED COLUMNS
   function automatic int popcount8(int value);
@@ -258,6 +281,9 @@ package ldsp_iss_pkg;
     /* verilator unroll_disable */
     for (int a = 0; a < LDSP_NARRAYS; a++) iss_errcnt[a] = '0;
     iss_errirq = 0;
+    iss_replays = '0;
+    iss_head_replays = 0;
+    iss_replay_upsets.delete();
     iss_pc = {boot_pc[14:2], 2'b00};
     iss_halted = 1;
     iss_fatal = 0;
@@ -303,6 +329,55 @@ package ldsp_iss_pkg;
     iss_dword_flip[word] ^= mask;
   endfunction
 
+  // Index as ELOG_ADDR gives it: register, index*8+granule, index*16+lane, byte address.
+  function automatic void iss_flip(logic [3:0] array, int index, logic [71:0] mask);
+    case (array)
+      LDSP_ARR_SRF: iss_srf_flip[index] ^= mask[38:0];
+      LDSP_ARR_VRF: iss_vrf_flip[index/8][index%8] ^= mask[38:0];
+      LDSP_ARR_ACC: iss_acc_flip[index/16][index%16] ^= mask[46:0];
+      LDSP_ARR_DTCM: iss_dword_flip[(index>>2)%16384] ^= mask[38:0];
+      LDSP_ARR_PTCM: iss_pword_flip[(index>>3)%4096] ^= mask;
+      default: ;
+    endcase
+  endfunction
+
+  function automatic logic [71:0] flip_of(logic [3:0] array, int index);
+    case (array)
+      LDSP_ARR_SRF: return {33'h0, iss_srf_flip[index]};
+      LDSP_ARR_VRF: return {33'h0, iss_vrf_flip[index/8][index%8]};
+      LDSP_ARR_ACC: return {25'h0, iss_acc_flip[index/16][index%16]};
+      LDSP_ARR_DTCM: return {33'h0, iss_dword_flip[(index>>2)%16384]};
+      LDSP_ARR_PTCM: return iss_pword_flip[(index>>3)%4096];
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic int code_width(logic [3:0] array);
+    if (array == LDSP_ARR_PTCM) return 64;
+    if (array == LDSP_ARR_ACC) return 40;
+    return 32;
+  endfunction
+
+  function automatic bit flip_correctable(logic [3:0] array, int index);
+    int k = code_width(array);
+    return syndrome_correctable(k, flip_syndrome(k, flip_of(array, index)));
+  endfunction
+
+  function automatic void iss_flip_during_replay(logic [3:0] array, int index,
+                                                 logic [71:0] mask);
+    iss_upset_t upset;
+    upset.array = array;
+    upset.index = index;
+    upset.mask = mask;
+    iss_replay_upsets.push_back(upset);
+  endfunction
+
+  // A repair rewrites the word only when it still reads correctable.
+  function automatic void repair(logic [3:0] array, int index);
+    if (!flip_correctable(array, index)) return;
+    iss_flip(array, index, flip_of(array, index));
+  endfunction
+
   // ERROR EVENTS
   function automatic logic [31:0] log_info(bit ue, logic [3:0] array, logic [2:0] source,
                                            logic [1:0] slot, logic [7:0] syndrome);
@@ -324,6 +399,46 @@ package ldsp_iss_pkg;
       iss_trec_addr = addr;
       iss_trec_pc = {17'h0, at_pc};
     end
+  endfunction
+
+  // EVENTS WITHOUT A BUNDLE
+  // DMA reads every 32-bit word of the 64-bit beat, and a correctable one is rewritten.
+  function automatic void dma_word(logic [3:0] array, int index);
+    logic [71:0] mask = flip_of(array, index);
+    int k = code_width(array);
+    logic [7:0] syn = flip_syndrome(k, mask);
+    bit ue;
+    if (syn == 0) return;
+    ue = !syndrome_correctable(k, syn);
+    log_event(log_info(ue, array, LDSP_SRC_DMA, 2'd0, syn), index, 15'h0, 0);
+    if (ue) iss_errirq = 1;
+    else repair(array, index);
+  endfunction
+
+  function automatic void iss_dma_read(logic [31:0] axi_addr);
+    if (axi_addr < LDSP_AXI_DTCM_SIZE) begin
+      dma_word(LDSP_ARR_DTCM, int'({axi_addr[15:3], 3'b000}));
+      dma_word(LDSP_ARR_DTCM, int'({axi_addr[15:3], 3'b100}));
+    end else begin
+      dma_word(LDSP_ARR_PTCM, int'({axi_addr[14:3], 3'b000}));
+    end
+  endfunction
+
+  // A drain that read the word uncorrectable writes the merged data with the poison code.
+  function automatic void iss_drain_poison(int word, logic [7:0] syn);
+    /* verilator unroll_disable */
+    for (int k = 0; k < 4; k++) iss_dmem[4*word+k] ^= iss_dword_flip[word][8*k+:8];
+    iss_dword_flip[word] = {7'h64, 32'h0};
+    log_event(log_info(1, LDSP_ARR_DTCM, LDSP_SRC_DRAIN, 2'd0, syn), word * 4, 15'h0, 0);
+    iss_errirq = 1;
+  endfunction
+
+  // A store-buffer entry is corrected as it drains and logged at its entry index.
+  function automatic void iss_stbuf_event(int entry, logic [38:0] mask);
+    logic [7:0] syn = flip_syndrome(32, {33'h0, mask});
+    bit ue = !syndrome_correctable(32, syn);
+    log_event(log_info(ue, LDSP_ARR_STBUF, LDSP_SRC_DRAIN, 2'd0, syn), entry, 15'h0, 0);
+    if (ue) iss_errirq = 1;
   endfunction
 
   function automatic void iss_log_clear(logic [2:0] bits);
@@ -710,8 +825,8 @@ package ldsp_iss_pkg;
     end
   endfunction
 
-  // ONE BUNDLE
-  function automatic iss_result_t iss_step();
+  // ONE EXECUTION OF THE BUNDLE AT THE COMMITTED PC
+  function automatic iss_result_t iss_execute();
     iss_result_t r = '0;
     logic [31:0] syl[4];
     bit nostop;
@@ -997,6 +1112,19 @@ package ldsp_iss_pkg;
       note_data_read(err, addr[15:0], size);
     if (!err.hit && !illegal && !addr_exc && ls_op != 0 && is_store)
       note_partial_words(err, addr[15:0], size);
+    if (err.hit && !err.ue && iss_head_replays < ISS_REPLAY_LIMIT) begin
+      log_event(log_info(0, err.array, err.source, err.slot, err.syndrome), err.addr, iss_pc, 0);
+      iss_replays++;
+      iss_head_replays++;
+      /* verilator unroll_disable */
+      foreach (iss_replay_upsets[i])
+      iss_flip(iss_replay_upsets[i].array, iss_replay_upsets[i].index, iss_replay_upsets[i].mask);
+      iss_replay_upsets.delete();
+      repair(err.array, int'(err.addr));
+      r.replay = 1;
+      r.next_pc = iss_pc;
+      return r;
+    end
     if (err.hit) begin
       log_event(log_info(err.ue, err.array, err.source, err.slot, err.syndrome), err.addr, iss_pc, 1);
       r.ecc = 1;
@@ -1133,6 +1261,22 @@ package ldsp_iss_pkg;
     return r;
   endfunction
 
+  // ONE BUNDLE
+  // A correctable first-ranked error logs, repairs the word and runs the bundle again, at most
+  // twice in a row, so the bundle always ends in a commit or a trap.
+  function automatic iss_result_t iss_step();
+    iss_result_t r;
+    int replays = 0;
+    r = iss_execute();
+    while (r.replay) begin
+      replays++;
+      r = iss_execute();
+    end
+    r.replays = 2'(replays);
+    iss_head_replays = 0;
+    return r;
+  endfunction
+
   // DESCRIPTION FOR MESSAGES
   function automatic string iss_describe(iss_result_t r);
     string text;
@@ -1141,6 +1285,7 @@ package ldsp_iss_pkg;
     if (r.irq) text = {text, " irq"};
     if (r.fatal) text = {text, " fatal"};
     if (r.halt) text = {text, " halt"};
+    if (r.replays != 0) text = {text, $sformatf(" after %0d replays", r.replays)};
     /* verilator unroll_disable */
     for (int p = 0; p < 4; p++)
     if (r.swe[p]) text = {text, $sformatf(" r%0d=%08h", r.sidx[p], r.sdata[p])};

@@ -268,6 +268,88 @@ module ldsp_iss_selftest;
     expect_eq("halted", iss_halted, 1);
   endtask
 
+  // REPLAY
+  task automatic test_replay();
+    logic [7:0] syn_srf = flip_syndrome(32, 72'h1 << 4);
+    logic [7:0] syn_acc = flip_syndrome(40, 72'h1 << 44);
+    asm_clear();
+    void'(asm_b1(asm_addi(2, 5, 1)));
+    void'(asm_b3(asm_addi(3, 5, 2), asm_vmac(0, 1, 2), asm_vadd(4, 1, 1)));
+    void'(asm_b1(asm_lw(6, 7, 'h100)));
+    void'(asm_b1(asm_halt()));
+
+    // one correctable operand commits after one replay
+    iss_reset(0);
+    iss_run();
+    iss_sreg[5] = 40;
+    iss_flip_sreg(5, 39'h1 << 4);
+    void'(run_steps(1));
+    expect_eq("replayed commit", last.commit, 1);
+    expect_eq("replays", last.replays, 1);
+    expect_eq("replayed result", iss_sreg[2], 41);
+    expect_eq("repaired", iss_srf_flip[5], 0);
+    expect_eq("elog info", iss_elog_info, log_info(0, LDSP_ARR_SRF, LDSP_SRC_OPERAND, 0, syn_srf));
+    expect_eq("elog pc", iss_elog_pc, 0);
+    expect_eq("no trec", iss_trec_info, 0);
+    expect_eq("errcnt", iss_errcnt[LDSP_ARR_SRF], 1);
+    expect_eq("replay count", iss_replays, 1);
+
+    // three correctable words in one bundle, the third traps with UE clear
+    iss_flip_sreg(5, 39'h1 << 4);
+    iss_flip_vreg(1, 3, 39'h1 << 35);
+    iss_flip_acc(0, 9, 47'h1 << 44);
+    void'(run_steps(1));
+    expect_eq("third error traps", last.trap, 1);
+    expect_eq("third error cause", last.cause, LDSP_CAUSE_ECC);
+    expect_eq("replays before the trap", last.replays, 2);
+    expect_eq("trec of the third", iss_trec_info,
+              log_info(0, LDSP_ARR_ACC, LDSP_SRC_OPERAND, LDSP_SLOT_VM, syn_acc));
+    expect_eq("trec addr", iss_trec_addr, 9);
+    expect_eq("replay count 3", iss_replays, 3);
+    expect_eq("overflow", iss_elog_info[1], 1);
+    expect_eq("acc left flipped", iss_acc_flip[0][9], 47'h1 << 44);
+
+    // a second flip of the same word before its repair makes the replay trap
+    iss_reset(0);
+    iss_run();
+    iss_pc = 4;
+    iss_flip_sreg(5, 39'h1 << 4);
+    iss_flip_during_replay(LDSP_ARR_SRF, 5, 72'h1 << 9);
+    void'(run_steps(1));
+    expect_eq("second upset traps", last.cause, LDSP_CAUSE_ECC);
+    expect_eq("second upset replays", last.replays, 1);
+    expect_eq("second upset ue", iss_trec_info[2], 1);
+    expect_eq("second upset count", iss_errcnt[LDSP_ARR_SRF], 2);
+
+    // data read errors behind a correctable operand are secondary
+    iss_reset(0);
+    iss_run();
+    iss_pc = 16;
+    iss_sreg[7] = 'h200;
+    iss_flip_sreg(7, 39'h1 << 2);
+    iss_flip_dword('h304 / 4, 39'h3);
+    void'(run_steps(1));
+    expect_eq("secondary commit", last.commit, 1);
+    expect_eq("secondary log", iss_errcnt[LDSP_ARR_DTCM], 0);
+
+    // correctable load word, then a DMA read that logs and rewrites
+    iss_flip_dword('h300 / 4, 39'h1 << 31);
+    iss_pc = 16;
+    void'(run_steps(1));
+    expect_eq("load replay", last.replays, 1);
+    expect_eq("load log", iss_elog_addr, 'h300);
+    iss_flip_dword('h204 / 4, 39'h1 << 38);
+    iss_dma_read('h204);
+    expect_eq("dma log", iss_elog_info,
+              log_info(0, LDSP_ARR_DTCM, LDSP_SRC_DMA, 0, 8'h40) | 32'h2);
+    expect_eq("dma addr", iss_elog_addr, 'h204);
+    expect_eq("dma rewrite", iss_dword_flip['h204 / 4], 0);
+    iss_flip_pword(3, 72'h1 << 70);
+    iss_dma_read(LDSP_AXI_PTCM_BASE + 'h18);
+    expect_eq("dma program log", iss_elog_addr, 'h18);
+    expect_eq("dma program rewrite", iss_pword_flip[3], 0);
+  endtask
+
   // ILLEGAL BUNDLES
   task automatic test_illegal();
     int starts[6] = '{0, 8, 16, 28, 32, 36};
@@ -301,8 +383,9 @@ module ldsp_iss_selftest;
     test_complex();
     test_traps();
     test_ecc();
+    test_replay();
     test_illegal();
-    if (errors == 0) $display("TEST iss_selftest PASS");
+    if (errors == 0) $display("TEST iss_selftest PASS\nPASS");
     else $display("TEST iss_selftest FAIL %0d errors", errors);
     if (errors != 0) $fatal(1);
     $finish;
