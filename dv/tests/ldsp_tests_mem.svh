@@ -148,8 +148,9 @@ task automatic test_mem_store_buffer();
 endtask
 
 // DATA ECC
-// Uncorrectable and correctable words under loads, a sub-word store and a full-word store;
-// the full-word store replaces the word, so the load behind it reads clean data.
+// Uncorrectable and correctable words under loads, a sub-word store and a full-word store.
+// The uncorrectable words trap and the correctable ones replay. The full-word store replaces
+// its word, so the load behind it reads clean data.
 task automatic test_mem_ecc();
   asm_prologue();
   asm_li(1, 'h5000);
@@ -177,7 +178,8 @@ task automatic test_mem_ecc();
   wait_until_halted(2000);
   settle();
   compare_state();
-  check(iss_traps == 5, $sformatf("%0d traps, expected 5", iss_traps));
+  check(iss_traps == 3, $sformatf("%0d traps, expected 3", iss_traps));
+  check(iss_replays == 2, $sformatf("%0d replays, expected 2", iss_replays));
   expect_error_records();
 endtask
 

@@ -184,7 +184,8 @@ task automatic test_review_ctrl_upset();
 endtask
 
 // SECONDARY ERRORS
-// r4 holds 0x1000 with bit 13 flipped, and the word at 0x3000 is uncorrectable.
+// r4 holds 0x1000 with bit 13 flipped, and the word at 0x3000 is uncorrectable. The load
+// replays with r4 repaired and reads 0x1000.
 task automatic test_review_addr_reg_ce();
   int load_at;
   logic [31:0] info = log_info(
@@ -202,22 +203,23 @@ task automatic test_review_addr_reg_ce();
   upset_dtcm('h3000 / 4, 39'h3);
   u_apb.write_ok(LDSP_APB_CTRL, 32'h1);
   review_finish();
-  check(iss_traps == 1, $sformatf("%0d traps, expected 1", iss_traps));
-  check(iss_sreg[28] == 32'(LDSP_CAUSE_ECC), $sformatf("cause %0h", iss_sreg[28]));
-  u_apb.expect_read(LDSP_APB_TREC_INFO, info);
-  u_apb.expect_read(LDSP_APB_TREC_ADDR, 4);
-  u_apb.expect_read(LDSP_APB_TREC_PC, load_at);
+  check(iss_traps == 0, $sformatf("%0d traps, expected none", iss_traps));
+  check(iss_replays == 1, $sformatf("%0d replays, expected 1", iss_replays));
+  u_apb.expect_read(LDSP_APB_TREC_INFO, 0);
   u_apb.expect_read(LDSP_APB_ELOG_INFO, info);
   u_apb.expect_read(LDSP_APB_ELOG_ADDR, 4);
+  u_apb.expect_read(LDSP_APB_ELOG_PC, load_at);
   u_apb.expect_read(LDSP_APB_ERRCNT0 + 4 * LDSP_ARR_DTCM, 0);
+  expect_error_records();
 endtask
 
 // A correctable flip clears the stop bit of a two-syllable bundle that fills one program
-// word, so the bundle runs on into an uncorrectable word in the next line.
+// word, so the bundle runs on into an uncorrectable word in the next line. The bundle
+// replays whole, and only the bundle in the uncorrectable word traps.
 task automatic test_review_stop_bit_ce();
   int bundle_at;
   logic [31:0] info = log_info(
-      0, LDSP_ARR_PTCM, LDSP_SRC_FETCH, LDSP_SLOT_SB, flip_syndrome(64, 72'h1 << 63)
+      1, LDSP_ARR_PTCM, LDSP_SRC_FETCH, LDSP_SLOT_SB, flip_syndrome(64, 72'h3 << 20)
   );
   asm_prologue();
   asm_skip_next(8);
@@ -235,11 +237,13 @@ task automatic test_review_stop_bit_ce();
   iss_check_on = 1;
   start_core();
   review_finish();
-  check(iss_traps == 2, $sformatf("%0d traps, expected 2", iss_traps));
-  u_apb.expect_read(LDSP_APB_TREC_INFO, info | 32'h2);
-  u_apb.expect_read(LDSP_APB_TREC_ADDR, bundle_at);
-  u_apb.expect_read(LDSP_APB_TREC_PC, bundle_at);
+  check(iss_traps == 1, $sformatf("%0d traps, expected 1", iss_traps));
+  check(iss_replays == 1, $sformatf("%0d replays, expected 1", iss_replays));
+  u_apb.expect_read(LDSP_APB_TREC_INFO, info);
+  u_apb.expect_read(LDSP_APB_TREC_ADDR, bundle_at + 8);
+  u_apb.expect_read(LDSP_APB_TREC_PC, bundle_at + 8);
   u_apb.expect_read(LDSP_APB_ERRCNT0 + 4 * LDSP_ARR_PTCM, 2);
+  expect_error_records();
 endtask
 
 // BRANCH OUT OF A LOOP

@@ -722,6 +722,7 @@ task automatic expect_error_records();
   /* verilator unroll_disable */
   for (int a = 0; a < LDSP_NARRAYS; a++)
   u_apb.expect_read(LDSP_APB_ERRCNT0 + 12'(4 * a), iss_errcnt[a]);
+  u_apb.expect_read(LDSP_APB_REPLAYS, iss_replays);
 endtask
 
 task automatic test_scalar_ecc_srf();
@@ -745,7 +746,8 @@ task automatic test_scalar_ecc_srf();
   wait_until_halted(2000);
   settle();
   compare_state();
-  check(iss_traps == 2, $sformatf("%0d traps, expected 2", iss_traps));
+  check(iss_traps == 1, $sformatf("%0d traps, expected 1", iss_traps));
+  check(iss_replays == 1, $sformatf("%0d replays, expected 1", iss_replays));
   expect_error_records();
 endtask
 
@@ -774,7 +776,8 @@ task automatic test_scalar_ecc_fetch();
   wait_until_halted(2000);
   settle();
   compare_state();
-  check(iss_traps == 3, $sformatf("%0d traps, expected 3", iss_traps));
+  check(iss_traps == 2, $sformatf("%0d traps, expected 2", iss_traps));
+  check(iss_replays == 1, $sformatf("%0d replays, expected 1", iss_replays));
   expect_error_records();
 endtask
 
