@@ -161,6 +161,7 @@ module ldsp_tb;
         u_core.u_dtcm.g_bank[b].u_bank.u_data.g_1024x32.u_macro.mem[row] = data;
         u_core.u_dtcm.g_bank[b].u_bank.u_check.g_1024x8.u_macro.mem[row] =
             {1'b0, secded_check(32, {32'h0, data})[6:0]};
+        iss_dword_flip[word] = '0;
       end
     endfunction
 
@@ -271,6 +272,7 @@ module ldsp_tb;
     for (int word = 0; word < 4096; word++) begin
       logic [63:0] data = {iss_pmem[2*word+1], iss_pmem[2*word]};
       write_pword(word, {secded_check(64, data), data});
+      iss_pword_flip[word] = '0;
     end
   endfunction
 
@@ -293,8 +295,13 @@ module ldsp_tb;
     iss_traps = 0;
     iss_irqs = 0;
     iss_refetches = 0;
+    iss_replay_marks = 0;
     iss_commit_cycle.delete();
     iss_commit_pc.delete();
+    iss_commit_replays.delete();
+    iss_irq_cycle.delete();
+    iss_halt_cycle.delete();
+    iss_trap_cycle.delete();
   endtask
 
   task automatic wait_until_halted(int limit);
@@ -425,6 +432,7 @@ module ldsp_tb;
   `include "ldsp_tests_random.svh"
   `include "ldsp_tests_review.svh"
   `include "ldsp_tests_hold.svh"
+  `include "ldsp_tests_replay.svh"
 
   function automatic void prepare_memories(int seed);
     void'($urandom(seed));
@@ -444,6 +452,7 @@ module ldsp_tb;
     if (!known) random_test(name, known);
     if (!known) review_test(name, known);
     if (!known) hold_test(name, known);
+    if (!known) replay_test(name, known);
     if (!known) fail($sformatf("unknown test %s", name));
   endtask
 

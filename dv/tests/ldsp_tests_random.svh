@@ -231,6 +231,12 @@ endfunction
 
 // PROGRAM
 function automatic void asm_random_program(int bundles);
+  asm_random_setup();
+  asm_random_body(bundles);
+  asm_end();
+endfunction
+
+function automatic void asm_random_setup();
   asm_prologue();
 
   // random registers, window pointers and circular AGUs
@@ -257,8 +263,9 @@ function automatic void asm_random_program(int bundles);
   /* verilator unroll_disable */
   for (int v = 0; v < 16; v++) void'(asm_b1(asm_vld(v, 30, 2 * $urandom_range(0, 'h1f0))));
   for (int a = 0; a < 4; a++) void'(asm_b1(asm_vmul(a, $urandom_range(15), $urandom_range(15))));
+endfunction
 
-  // body
+function automatic void asm_random_body(int bundles);
   /* verilator unroll_disable */
   for (int n = 0; n < bundles; n++) begin
     int pick = $urandom_range(999);
@@ -275,7 +282,6 @@ function automatic void asm_random_program(int bundles);
       void'(random_bundle());
     end
   end
-  asm_end();
 endfunction
 
 // The program runs while DMA reads the data window and writes above it, so E1 holds and
