@@ -76,7 +76,8 @@ failing case with it.
      - A repair re-reads, corrects and writes while holding the bank, and
        writes only if the re-read is still correctable. Kept data is never
        written, and a read replaced by a forward raises no error.
-     - ``model/ldsp_bankword.m``, no test yet (repair not built)
+     - ``replay_second_upset``, ``replay_dma``, ``replay_reset``,
+       ``model/ldsp_bankword.m``
    * - DR-8
      - A flipped address bit in a committed store-buffer entry lets a
        younger load to the original address miss the overlap and read the
@@ -103,13 +104,14 @@ failing case with it.
      - Refetch at t + 1, the fetch buffer substitutes the corrected word,
        the repair follows, and DMA and the scrubber stay off the port until
        the replayed lines are in.
-     - no test yet (replay not built)
+     - ``replay_fetch``, ``replay_ptcm_dma``
    * - DR-11
      - A second upset makes the replayed bundle trap, and the interrupt and
        halt hold waits for a commit that never comes.
      - medium
      - The hold ends when the replayed bundle commits or traps.
-     - ``model/ldsp_pipeline.m``, no test yet (replay not built)
+     - ``replay_second_upset``, ``replay_irq``, ``replay_halt``,
+       ``model/ldsp_pipeline.m``
    * - DR-12
      - A DMA beat can lose every cycle to a promoted drain, and loop-back
        redirects can starve DMA on the program TCM, breaking the 16-cycle
@@ -134,7 +136,7 @@ failing case with it.
        at an address never meant to be read.
      - medium
      - Such secondary errors are ignored and the correctable one is handled.
-     - ``review_addr_reg_ce``, ``review_stop_bit_ce``
+     - ``review_addr_reg_ce``, ``review_stop_bit_ce``, ``replay_addr_reg``
    * - DR-15
      - Synthesis merges the identical triplicated store-buffer flags, so one
        upset defeats the vote.
@@ -156,7 +158,7 @@ failing case with it.
      - medium
      - The replay's redirect fetch ranks above the repair, which starts after
        that fetch is granted.
-     - ``model/ldsp_bankword.m``, no test yet (replay not built)
+     - ``replay_ptcm_dma``, ``model/ldsp_bankword.m``
    * - DR-18
      - A later logged event overwrites the record of an uncorrectable trap
        before software reads it.

@@ -34,12 +34,13 @@ Status
    * - Random programs
      - written, five flavours on fixed seeds
    * - Unit testbenches
-     - fetch, lsu, vmac, secded, axi, dma, apb, common and tmr
+     - fetch, lsu, vmac, secded, axi, dma, apb, common, tmr and the model
+       self-test (iss)
    * - Kernel tests against NumPy
      - written for the FIR, dot products and the radix-4 FFT
    * - Target measurements
-     - FIR MAC-slot use, DMA wait and throughput, branch penalty and issue
-       rate. The correctable-error cost needs replay.
+     - FIR MAC-slot use, DMA wait and throughput, branch penalty, issue
+       rate and the cost of a correctable error on each kind of read
    * - Upset campaign
      - not written yet (needs replay and injection)
    * - Murphi models
@@ -75,7 +76,9 @@ Top-level directed tests
        pins
    * - ``scalar_ecc_srf``, ``scalar_ecc_fetch``, ``scalar_parity``
      - upsets in the scalar file, in fetched words and in every parity-covered
-       pipeline register, with the log and trap record checked
+       pipeline register. Uncorrectable words trap and correctable ones
+       replay, with the log, trap record, error counters and REPLAYS
+       checked
    * - ``scalar_reset``
      - reset in mid-run and an access in the first cycle after reset
    * - ``scalar_issue_rate``
@@ -90,7 +93,7 @@ Top-level directed tests
        fill the store buffer
    * - ``mem_ecc``
      - correctable and uncorrectable data words under loads, a sub-word
-       store and a full-word store
+       store and a full-word store (three traps and two replays)
    * - ``vec_valu``, ``vec_readout``, ``vec_complex``
      - the vector ALU, read-out rounding and saturation, complex MACs
    * - ``vec_mac_chain``, ``vec_hazard``
@@ -116,6 +119,80 @@ Top-level directed tests
        MAC then read-out chain
 
 Still to write: every control register through MTC and MFC.
+
+Replay and repair
+-----------------
+
+The replay tests run each program twice or more from reset: once without
+upsets, then once per case with its upsets placed while the core is halted
+after the program's setup. The model predicts every replay, trap and log
+event, and each case ends with the end state and the error log (ELOG, TREC,
+ERRCNT and REPLAYS) compared with the model. The cost of a case is the span
+from the first to the last commit after the resume, less the same span of the
+run without upsets. Each case prints ``REPLAY_COST <case> <cycles>``, fails
+above the specification's 12 cycles, and each test prints its worst case as
+``REPLAY_WORST``. Upsets that must land at a given cycle (during a replay, or
+after a store's check read) are timed from the commit stamp that the same
+bundle had in the run without upsets, because the pipeline runs identically
+up to the detection.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Covers
+   * - ``replay_fetch``
+     - one correctable flip in each syllable of a four-syllable bundle, in a
+       check bit, in each line of a line-crossing bundle and in a loop body
+   * - ``replay_srf``
+     - every scalar read port: SB register and immediate sources, MOVHI,
+       both branch operands, JR, the LOOP count, MTC, the load-store base,
+       index, store data and post-modify pointer, and the VA scalar sources
+   * - ``replay_vrf``, ``replay_acc``
+     - every granule on each of the five vector read ports, every lane of an
+       accumulator read by a MAC and four lanes read by a read-out
+   * - ``replay_load``, ``replay_store``
+     - word and vector loads at every start bank, and the check reads of a
+       halfword, a byte and both partial words of a straddling vector store
+   * - ``replay_dma``
+     - DMA reads of a correctable data and program word: OKAY with corrected
+       data, the event logged with source DMA, and the stored word rewritten
+       clean
+   * - ``replay_stbuf``
+     - injections into store-buffer data, check bits, address and masks,
+       corrected at drain and logged as STBUF
+   * - ``replay_ptcm_dma``
+     - a fetched-word error while a partial DMA write holds the bundle's
+       program TCM bank, with the write started at each cycle from ten
+       before to three after the detection
+   * - ``replay_loop_end``
+     - a correctable word read only by the loop-end bundle in its final
+       iteration, for a single loop and for nested loops ending on one bundle
+   * - ``replay_straddle_ue``
+     - the drain of a straddling vector store finding one partial word
+       uncorrectable (poison written, ERRIRQ set, the other word written)
+   * - ``replay_second_upset``
+     - a second flip during the replay: in the same register, data word or
+       program word (the replay traps, and a pending interrupt is taken
+       after the handler returns), in another array (a second replay), and
+       in two more arrays (the third correctable error traps with UE clear)
+   * - ``replay_irq``, ``replay_halt``
+     - an interrupt or a halt request raised in each of the five cycles from
+       the detection. The replayed bundle commits first, and nothing else
+       commits before the interrupt or halt is taken
+   * - ``replay_addr_reg``
+     - a correctable base or index register whose flipped value points at an
+       uncorrectable word. The load replays and reads the right word
+   * - ``replay_reset``
+     - reset at each of the ten cycles from the detection of a scalar, data
+       and program word error, with the run requested in the first cycle
+       after reset. A word under repair must be either still flipped or
+       clean
+   * - ``replay_random_s<seed>``
+     - random programs of the ``mix`` flavour on fixed seeds, halted
+       halfway, with one random correctable flip in the program TCM, scalar
+       file, vector file, accumulators or data TCM, twice each
 
 Random programs
 ---------------
@@ -162,6 +239,10 @@ Unit testbenches
      - the register map, access types and PSLVERR
    * - ``dv/unit/common``
      - SRAM wrapper, macro models and synchronizer
+   * - ``dv/unit/iss``
+     - the reference model alone: SECDED columns, ALU, loops, memory, AGU,
+       MACs, traps, ECC traps, replays with the replay limit, a second flip
+       before the repair, secondary data-read errors and DMA read events
    * - ``dv/unit/tmr``
      - the triplicated store-buffer flags in the synthesized netlist
 
@@ -183,9 +264,8 @@ specification's limit.
 
 * MAC-slot use in the steady state of the FIR, from MACBUSY and CYCLES,
   against 85 % (``kernel_fir``).
-* Cost of one correctable error on each kind of read (each array, a fetched
-  word in a line-crossing bundle, under DMA traffic to the same TCM), against
-  12 cycles. It needs replay. Until then correctable errors trap.
+* Cost of one correctable error on each kind of read, against 12 cycles
+  (the ``replay_*`` tests, ``REPLAY_COST`` lines).
 * DMA wait under continuous unaligned vector loads and stores against 16
   cycles, and the sustained rate against 128 MB/s (``dma_wait``, and at
   unit level ``dv/unit/lsu`` and ``dv/unit/axi``).
@@ -221,29 +301,32 @@ Corner cases of the requirements
      - Test
    * - A correctable error in the last bundle of an inner loop on its final
        iteration
-     - Inject into an operand of the loop-end bundle when LC0 = 1 with an
-       outer loop active. The loop counts and successor after the replay (in
-       the present design, after the trap and RFT) must match the model. Not
-       written yet.
+     - The loop-end bundle loads through a post-modified pointer, and only
+       the word of its final iteration is correctable, for a single loop and
+       for an inner and outer loop ending on the same bundle. The loop counts
+       and successors after the replay must match the model
+       (``replay_loop_end``).
    * - A sub-word store straddling two banks whose read-modify-write finds
        one word uncorrectable
      - Scalar stores are aligned, so here the case is a VST at an odd
        halfword, whose first and last words are partial and lie in two
        banks. One of them is made uncorrectable after the store's check read.
        That word is written with poison and the other normally, ERRIRQ is set
-       and the log names the poisoned word. Not
-       written yet at top level (``mem_ecc`` covers the check read).
+       and the log names the poisoned word (``replay_straddle_ue``, and
+       ``mem_ecc`` and ``replay_store`` for the check read).
    * - A second upset during a replay
      - Flip a second bit in the same word between detection and the repair
        read. The bundle must trap with cause ECC and the hold on interrupts
-       must end. Needs replay.
+       must end. A flip in another array replays once more, and a third
+       correctable error traps (``replay_second_upset``).
    * - The scrubber, a DMA write and a draining store on one bank word in the
        same cycle
      - Align the three requests on one word and check the final value
        against the arbiter order. Needs the scrubber.
    * - An interrupt arriving while a bundle replays
-     - Raise an enabled interrupt in the cycle after detection. It must be
-       taken only after the replayed bundle commits. Needs replay.
+     - Raise an enabled interrupt in each cycle from the detection on. It
+       must be taken only after the replayed bundle commits, and before the
+       next bundle (``replay_irq``, and ``replay_halt`` for a halt request).
 
 Review cases
 ------------
@@ -266,8 +349,8 @@ six cases found after the first review get these directed tests:
   ``scalar_loop_exit`` and the transfers in a loop body of
   ``dv/unit/fetch``).
 * Replay against a program TCM repair: a correctable error in a fetched word
-  with a DMA partial write to the same bank, measuring the replay cost.
-  Needs replay.
+  with a DMA partial write to the same bank, measuring the replay cost
+  (``replay_ptcm_dma``).
 * Trap record: an uncorrectable trap followed by a logged DMA read of a
   poisoned word before the handler reads TREC. TREC must still hold the trap
   (``review_trap_record``).
@@ -301,7 +384,7 @@ directed test, so that the RTL is shown to follow the rule that replaced it.
    * - A program TCM repair ranked above the replay fetch delays it by two
        cycles.
      - Fetched-word correctable error while a DMA partial write holds the
-       program TCM bank, measuring the replay cost. Needs replay.
+       program TCM bank, measuring the replay cost (``replay_ptcm_dma``).
    * - An E1 operand without recapture loses a load result that commits
        while the consumer holds.
      - Load, then a consumer of its result in the next bundle, with a DMA
@@ -328,7 +411,7 @@ directed test, so that the RTL is shown to follow the rule that replaced it.
        replayed bundle.
      - Correctable error, then an uncorrectable one on the replayed bundle
        with an interrupt pending. The interrupt must be taken in the handler
-       after RFT at the latest. Needs replay.
+       after RFT at the latest (``replay_second_upset``).
 
 Cover points
 ------------
