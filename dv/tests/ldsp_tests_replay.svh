@@ -353,6 +353,7 @@ endtask
 
 task automatic test_replay_dma();
   logic [31:0] data_addr = DMA_DTCM_FREE + 'h304;
+  logic [31:0] pair_addr = DMA_DTCM_FREE + 'h310;
   logic [31:0] program_addr = DMA_PTCM_FREE + 'h318;
   int pword = int'(program_addr - LDSP_AXI_PTCM_BASE) / 8;
   longint base;
@@ -394,6 +395,25 @@ task automatic test_replay_dma();
                                iss_pmem[2*pword+1], iss_pmem[2*pword]},
         $sformatf("program word %0d not rewritten clean", pword));
   expect_error_records();
+
+  // two correctable words in one beat, both logged and both rewritten
+  upset_dtcm(pair_addr / 4, 39'h1 << 5);
+  upset_dtcm(pair_addr / 4 + 1, 39'h1 << 5);
+  replay_dma_read(pair_addr, replay_span);
+  iss_dma_read(pair_addr);
+  replay_cost("dma_data_read_two_words");
+  repeat (20) @(posedge clk);
+  read_data();
+  /* verilator unroll_disable */
+  for (int word = pair_addr / 4; word <= pair_addr / 4 + 1; word++) begin
+    logic [31:0] value = {iss_dmem[4*word+3], iss_dmem[4*word+2], iss_dmem[4*word+1],
+                          iss_dmem[4*word]};
+    check(dtcm_seen[word] === {secded_check(32, {32'h0, value})[6:0], value},
+          $sformatf("data word %04h of a two-word beat not rewritten clean", 4 * word));
+  end
+  u_apb.expect_read(LDSP_APB_ELOG_INFO, iss_elog_info);
+  u_apb.expect_read(LDSP_APB_ELOG_ADDR, pair_addr, 32'hffff_fffb);
+  u_apb.expect_read(LDSP_APB_ERRCNT0 + 4 * LDSP_ARR_DTCM, iss_errcnt[LDSP_ARR_DTCM]);
   check(err_irq === 1'b0, "err_irq_o set by corrected DMA reads");
   dma_finish();
 endtask
@@ -448,15 +468,16 @@ task automatic test_replay_stbuf();
   replay_stbuf_case("stbuf_meta_bit24", 6, 9, 39'h1 << 24, 1);
 endtask
 
-// PROGRAM TCM WORST CASE
-// A partial DMA write holds the bundle's line bank while the replay wants to refetch. The
-// write is started at each offset around the detection, and each offset is measured against
-// the same run with the write and without the error.
-task automatic replay_ptcm_dma_run(int offset, longint detect, bit with_error, int bundle_at,
-                                   logic [31:0] dma_addr);
+// PARTIAL DMA WRITES DURING A REPLAY
+// A burst of partial DMA writes holds the banks that the replay needs: the program TCM line
+// banks of the replay fetch, or the data TCM bank of the replayed load. The burst is started
+// at each offset around the detection, and each offset is measured against the same run with
+// the burst and without the error.
+task automatic replay_dma_run(int offset, longint detect, iss_upset_t upset, bit with_error,
+                              logic [31:0] dma_addr, logic [1:0] kind, logic [7:0] strobe);
   axi_burst burst;
   replay_upsets.delete();
-  if (with_error) replay_add(LDSP_ARR_PTCM, bundle_at, 72'h1 << 9);
+  if (with_error) replay_upsets.push_back(upset);
   axi_abort();
   axi_clear_waits();
   axi_gap_pct = 0;
@@ -464,9 +485,12 @@ task automatic replay_ptcm_dma_run(int offset, longint detect, bit with_error, i
   replay_start();
   if (offset > -1000) begin
     replay_wait_stamp(detect + offset);
-    burst = axi_new(1'b1, dma_addr, 1, 3, AXI_INCR);
-    burst.data.push_back({$urandom, $urandom});
-    burst.strb.push_back(8'h3c);
+    burst = axi_new(1'b1, dma_addr, 8, 3, kind);
+    /* verilator unroll_disable */
+    for (int beat = 0; beat < 8; beat++) begin
+      burst.data.push_back({$urandom, $urandom});
+      burst.strb.push_back(strobe);
+    end
     axi_queue_write(burst);
   end
   replay_end();
@@ -474,10 +498,27 @@ task automatic replay_ptcm_dma_run(int offset, longint detect, bit with_error, i
   check(axi_errors == 0, "AXI responses differ from the memory image");
 endtask
 
+task automatic replay_dma_sweep(string name, int bundle_at, iss_upset_t upset,
+                                logic [31:0] dma_addr, logic [1:0] kind, logic [7:0] strobe);
+  longint detect;
+  replay_dma_run(-1000, 0, upset, 0, dma_addr, kind, strobe);
+  detect = replay_stamp(bundle_at);
+  check(detect > 0, "bundle under test did not commit");
+  /* verilator unroll_disable */
+  for (int offset = -10; offset <= 3; offset++) begin
+    replay_dma_run(offset, detect, upset, 0, dma_addr, kind, strobe);
+    replay_base = replay_span;
+    replay_dma_run(offset, detect, upset, 1, dma_addr, kind, strobe);
+    replay_cost($sformatf("%s_offset%0d", name, offset));
+    check(iss_replays == 1 && iss_traps == 0, $sformatf("%s offset %0d: %0d replays, %0d traps",
+                                                         name, offset, iss_replays, iss_traps));
+    expect_error_records();
+  end
+endtask
+
+// The program burst runs over four lines, so its beats alternate between the line banks.
 task automatic test_replay_ptcm_dma();
   int bundle_at;
-  longint detect;
-  logic [31:0] dma_addr;
   asm_prologue();
   asm_replay_halt();
   asm_filler(3);
@@ -485,22 +526,26 @@ task automatic test_replay_ptcm_dma();
   bundle_at = asm_b2(asm_addi(10, 10, 1), asm_lw(11, 8, 0));
   asm_filler(6);
   asm_end();
+  replay_dma_sweep("ptcm_dma_writes", bundle_at, upset_of(LDSP_ARR_PTCM, bundle_at, 72'h1 << 9),
+                   DMA_PTCM_FREE + 'h400, AXI_INCR, 8'h3c);
+  compare_ptcm(DMA_PTCM_FREE + 'h400, DMA_PTCM_FREE + 'h440);
+endtask
 
-  // same line bank as the bundle, in the area the core never fetches
-  dma_addr = DMA_PTCM_FREE + 'h400 + 16 * ((bundle_at >> 4) & 1);
-  replay_ptcm_dma_run(-1000, 0, 0, bundle_at, dma_addr);
-  detect = replay_stamp(bundle_at);
-  check(detect > 0, "bundle under test did not commit");
-  /* verilator unroll_disable */
-  for (int offset = -10; offset <= 3; offset++) begin
-    replay_ptcm_dma_run(offset, detect, 0, bundle_at, dma_addr);
-    replay_base = replay_span;
-    replay_ptcm_dma_run(offset, detect, 1, bundle_at, dma_addr);
-    replay_cost($sformatf("ptcm_dma_write_offset%0d", offset));
-    check(iss_replays == 1, $sformatf("offset %0d: %0d replays", offset, iss_replays));
-    expect_error_records();
-  end
-  compare_ptcm(dma_addr, dma_addr + 8);
+// The data burst is FIXED on one word in the load's bank, and each beat writes two of its
+// bytes by read-modify-write.
+task automatic test_replay_dtcm_dma();
+  int bundle_at;
+  int load_addr = REPLAY_DATA + 'h14;
+  asm_prologue();
+  asm_li(13, REPLAY_DATA);
+  asm_replay_halt();
+  asm_filler(3);
+  bundle_at = asm_b2(asm_addi(10, 10, 1), asm_lw(11, 13, 'h14));
+  void'(asm_b1(asm_add(12, 11, 10)));
+  asm_filler(6);
+  asm_end();
+  replay_dma_sweep("dtcm_dma_writes", bundle_at, upset_of(LDSP_ARR_DTCM, load_addr, 72'h1 << 14),
+                   DMA_DTCM_FREE + 'h400 + (load_addr & 'h3c), AXI_FIXED, 8'h06);
 endtask
 
 // LAST BUNDLE OF AN INNER LOOP
@@ -909,6 +954,7 @@ task automatic replay_test(input string name, output bit known);
     "replay_dma": test_replay_dma();
     "replay_stbuf": test_replay_stbuf();
     "replay_ptcm_dma": test_replay_ptcm_dma();
+    "replay_dtcm_dma": test_replay_dtcm_dma();
     "replay_loop_end": test_replay_loop_end();
     "replay_straddle_ue": test_replay_straddle_ue();
     "replay_second_upset": test_replay_second_upset();
