@@ -176,7 +176,7 @@ failing case with it.
      - A DMA beat is promoted only after it lost to the core access or a
        drain. While the core access waits for a held bank, no lower-ranked
        requester starts a read-modify-write on any bank it needs.
-     - no test yet
+     - ``replay_dtcm_dma``
    * - DR-20
      - Partial DMA writes that alternate between the two program TCM line
        banks keep one of them held at all times, and a redirect fetch, which
@@ -184,7 +184,7 @@ failing case with it.
      - high
      - A redirect fetch that has waited three cycles reserves both line
        banks, and no new hold starts on either.
-     - no test yet
+     - ``replay_ptcm_dma``
    * - DR-21
      - A read-modify-write or an injection on a program TCM line bank in the
        detection cycle delays the replay's redirect fetch by up to three
@@ -193,7 +193,7 @@ failing case with it.
      - DMA and injection stay off the program TCM from the detection cycle
        until the replayed lines are in, and the stated bound includes the
        replay fetch's wait.
-     - no test yet
+     - ``replay_ptcm_dma``
    * - DR-22
      - Reset asserted during a TCM read-modify-write drops the write after
        the injection was already reported, and the specification said reset
@@ -202,7 +202,7 @@ failing case with it.
      - A read-modify-write in progress at reset is abandoned and the word
        keeps its old value. A reset edge inside the macro's setup window is
        not covered, which the known issues list.
-     - no test yet
+     - ``replay_reset`` (repairs cut by reset)
    * - DR-23
      - A 64-bit DMA read that finds two correctable words, or the scrubber
        finding correctable words in successive reads, needs more rewrites
@@ -211,7 +211,7 @@ failing case with it.
      - The DMA rewrite client holds both words of a beat, and no further DMA
        read is granted while it is full. The scrubber waits for its fix slot
        before its next read.
-     - no test yet
+     - ``replay_dma`` (two words of one beat)
    * - DR-24
      - A DMA beat waits behind a promoted drain, a replay repair, a DMA
        rewrite, a scrubber fix and an injection on one bank, 18 cycles in all.

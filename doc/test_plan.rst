@@ -156,16 +156,20 @@ up to the detection.
      - word and vector loads at every start bank, and the check reads of a
        halfword, a byte and both partial words of a straddling vector store
    * - ``replay_dma``
-     - DMA reads of a correctable data and program word: OKAY with corrected
-       data, the event logged with source DMA, and the stored word rewritten
-       clean
+     - DMA reads of a correctable data and program word and of a beat with
+       two correctable data words: OKAY with corrected data, the events
+       logged with source DMA, and the stored words rewritten clean
    * - ``replay_stbuf``
      - injections into store-buffer data, check bits, address and masks,
        corrected at drain and logged as STBUF
    * - ``replay_ptcm_dma``
-     - a fetched-word error while a partial DMA write holds the bundle's
-       program TCM bank, with the write started at each cycle from ten
-       before to three after the detection
+     - a fetched-word error under a burst of eight partial DMA writes that
+       alternate between the two program TCM line banks, with the burst
+       started at each cycle from ten before to three after the detection
+   * - ``replay_dtcm_dma``
+     - a load error under a FIXED burst of eight partial DMA writes to a word
+       in the load's data TCM bank, started at each cycle from ten before to
+       three after the detection
    * - ``replay_loop_end``
      - a correctable word read only by the loop-end bundle in its final
        iteration, for a single loop and for nested loops ending on one bundle
