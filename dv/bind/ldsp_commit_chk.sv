@@ -207,11 +207,10 @@ module ldsp_commit_chk (
       iss_commit_cycle.push_back(cycle);
       iss_commit_pc.push_back(r.pc);
       iss_commit_replays.push_back(r.replays);
-    end else if (r.irq) begin
-      iss_irq_cycle.push_back(cycle);
     end else if (r.trap) begin
       iss_traps++;
-      iss_trap_cycle.push_back(cycle);
+      if (r.irq) iss_irq_cycle.push_back(cycle);
+      else iss_trap_cycle.push_back(cycle);
     end
     if (iss_check_errors != 0 || trace_on) $display("[%0d] %s", cycle, iss_describe(r));
   endfunction

@@ -102,12 +102,15 @@ task automatic replay_baseline();
   check(iss_replays == 0, "the baseline run replayed");
 endtask
 
-task automatic replay_cost(string name);
+// A run with more than one correctable error may take the limit once per error, and only
+// single errors count for the worst case.
+task automatic replay_cost(string name, int errors = 1);
   longint cost = replay_span - replay_base;
   $display("REPLAY_COST %s %0d", name, cost);
-  check(cost <= REPLAY_LIMIT, $sformatf("%s: a correctable error added %0d cycles, more than %0d",
-                                         name, cost, REPLAY_LIMIT));
-  if (cost > replay_worst) begin
+  check(cost <= errors * REPLAY_LIMIT, $sformatf(
+        "%s: %0d correctable errors added %0d cycles, more than %0d", name, errors, cost,
+        errors * REPLAY_LIMIT));
+  if (errors == 1 && cost > replay_worst) begin
     replay_worst = int'(cost);
     replay_worst_case = name;
   end
@@ -677,7 +680,7 @@ task automatic test_replay_second_upset();
   later = '{upset_of(LDSP_ARR_SRF, 1, 72'h1 << 20)};
   replay_second_run(detect, later, 1);
   check(iss_replays == 1, $sformatf("same word: %0d replays", iss_replays));
-  check(iss_traps == 1, $sformatf("same word: %0d traps", iss_traps));
+  check(iss_traps - iss_irqs == 1, $sformatf("same word: %0d traps", iss_traps - iss_irqs));
   check(iss_irqs == 1, $sformatf("same word: %0d interrupts after the trapped replay", iss_irqs));
   check(iss_trec_info[2] == 1'b1, "same word: trap record is not uncorrectable");
   expect_error_records();
@@ -709,7 +712,7 @@ task automatic test_replay_second_upset();
   // another array: the replayed bundle finds v1 and replays a second time, then commits
   later = '{upset_of(LDSP_ARR_VRF, 8 + 5, 72'h1 << 13)};
   replay_second_run(detect, later, 0);
-  replay_cost("second_upset_other_array");
+  replay_cost("second_upset_other_array", 2);
   check(iss_replays == 2 && iss_traps == 0, $sformatf("other array: %0d replays, %0d traps",
                                                       iss_replays, iss_traps));
   expect_error_records();
