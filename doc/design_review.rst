@@ -78,7 +78,8 @@ failing case with it.
      - A repair re-reads, corrects and writes while holding the bank, and
        writes only if the re-read is still correctable. Kept data is never
        written, and a read replaced by a forward raises no error.
-     - ``model/ldsp_bankword.m``, ``dv/unit/fetch`` (program TCM repair and
+     - ``replay_second_upset``, ``replay_dma``, ``replay_reset``,
+       ``model/ldsp_bankword.m``, ``dv/unit/fetch`` (program TCM repair and
        DMA-read rewrite)
    * - DR-8
      - A flipped address bit in a committed store-buffer entry lets a
@@ -106,14 +107,16 @@ failing case with it.
      - Refetch at t + 1, the fetch buffer substitutes the corrected word,
        the repair follows, and DMA and the scrubber stay off the port until
        the replayed lines are in.
-     - ``dv/unit/fetch`` (commit modelled in the testbench)
+     - ``replay_fetch``, ``replay_ptcm_dma``, ``dv/unit/fetch`` (commit
+       modelled in the testbench)
    * - DR-11
      - A second upset makes the replayed bundle trap, and the interrupt and
        halt hold waits for a commit that never comes.
      - medium
      - The hold ends when the replayed bundle commits or traps.
-     - ``model/ldsp_pipeline.m``, ``ctrl_replay_hold``, the hold assertions
-       of ``dv/bind/ldsp_repair_sva.sv``
+     - ``replay_second_upset``, ``replay_irq``, ``replay_halt``,
+       ``model/ldsp_pipeline.m``, ``ctrl_replay_hold``, the hold assertions of
+       ``dv/bind/ldsp_repair_sva.sv``
    * - DR-12
      - A DMA beat can lose every cycle to a promoted drain, and loop-back
        redirects can starve DMA on the program TCM, breaking the 16-cycle
@@ -138,7 +141,7 @@ failing case with it.
        at an address never meant to be read.
      - medium
      - Such secondary errors are ignored and the correctable one is handled.
-     - ``review_addr_reg_ce``, ``review_stop_bit_ce``
+     - ``review_addr_reg_ce``, ``review_stop_bit_ce``, ``replay_addr_reg``
    * - DR-15
      - Synthesis merges the identical triplicated store-buffer flags, so one
        upset defeats the vote.
@@ -160,7 +163,7 @@ failing case with it.
      - medium
      - The replay's redirect fetch ranks above the repair, which starts after
        that fetch is granted.
-     - ``model/ldsp_bankword.m``, ``dv/unit/fetch``
+     - ``replay_ptcm_dma``, ``model/ldsp_bankword.m``, ``dv/unit/fetch``
    * - DR-18
      - A later logged event overwrites the record of an uncorrectable trap
        before software reads it.
@@ -177,7 +180,8 @@ failing case with it.
      - A DMA beat is promoted only after it lost to the core access or a
        drain. While the core access waits for a held bank, no lower-ranked
        requester starts a read-modify-write on any bank it needs.
-     - ``dv/unit/lsu`` (a load against a stream of partial DMA writes)
+     - ``replay_dtcm_dma``, ``dv/unit/lsu`` (a load against a stream of partial
+       DMA writes)
    * - DR-20
      - Partial DMA writes that alternate between the two program TCM line
        banks keep one of them held at all times, and a redirect fetch, which
@@ -185,7 +189,7 @@ failing case with it.
      - high
      - A redirect fetch that has waited three cycles reserves both line
        banks, and no new hold starts on either.
-     - no test yet
+     - ``replay_ptcm_dma``
    * - DR-21
      - A read-modify-write or an injection on a program TCM line bank in the
        detection cycle delays the replay's redirect fetch by up to three
@@ -194,7 +198,7 @@ failing case with it.
      - DMA and injection stay off the program TCM from the detection cycle
        until the replayed lines are in, and the stated bound includes the
        replay fetch's wait.
-     - no test yet
+     - ``replay_ptcm_dma``
    * - DR-22
      - Reset asserted during a TCM read-modify-write drops the write after
        the injection was already reported, and the specification said reset
@@ -203,7 +207,7 @@ failing case with it.
      - A read-modify-write in progress at reset is abandoned and the word
        keeps its old value. A reset edge inside the macro's setup window is
        not covered, which the known issues list.
-     - no test yet
+     - ``replay_reset`` (repairs cut by reset)
    * - DR-23
      - A 64-bit DMA read that finds two correctable words, or the scrubber
        finding correctable words in successive reads, needs more rewrites
@@ -212,8 +216,8 @@ failing case with it.
      - The DMA rewrite client holds both words of a beat, and no further DMA
        read is granted while it is full. The scrubber waits for its fix slot
        before its next read.
-     - ``dv/unit/lsu`` (DMA reads and scrubber reads back to back on
-       correctable words)
+     - ``replay_dma`` (two words of one beat), ``dv/unit/lsu`` (DMA reads and
+       scrubber reads back to back on correctable words)
    * - DR-24
      - A DMA beat waits behind a promoted drain, a replay repair, a DMA
        rewrite, a scrubber fix and an injection on one bank, 18 cycles in all.

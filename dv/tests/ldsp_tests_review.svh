@@ -185,7 +185,7 @@ endtask
 
 // SECONDARY ERRORS
 // r4 holds 0x1000 with bit 13 flipped, and the word at 0x3000 is uncorrectable. The load
-// replays on the register error, and the replay reads 0x1000 from the repaired register.
+// replays with r4 repaired and reads 0x1000.
 task automatic test_review_addr_reg_ce();
   int load_at;
   logic [31:0] info = log_info(
@@ -204,17 +204,19 @@ task automatic test_review_addr_reg_ce();
   u_apb.write_ok(LDSP_APB_CTRL, 32'h1);
   review_finish();
   check(iss_traps == 0, $sformatf("%0d traps, expected none", iss_traps));
+  check(iss_replays == 1, $sformatf("%0d replays, expected 1", iss_replays));
   u_apb.expect_read(LDSP_APB_TREC_INFO, 0);
   u_apb.expect_read(LDSP_APB_ELOG_INFO, info);
   u_apb.expect_read(LDSP_APB_ELOG_ADDR, 4);
   u_apb.expect_read(LDSP_APB_ELOG_PC, load_at);
   u_apb.expect_read(LDSP_APB_ERRCNT0 + 4 * LDSP_ARR_DTCM, 0);
   u_apb.expect_read(LDSP_APB_REPLAYS, 1);
+  expect_error_records();
 endtask
 
 // A correctable flip clears the stop bit of a two-syllable bundle that fills one program
-// word, so the bundle runs on into an uncorrectable word in the next line. The first word
-// decides, so the bundle replays and runs with its stop bit, and only the next bundle traps.
+// word, so the bundle runs on into an uncorrectable word in the next line. The bundle
+// replays whole, and only the bundle in the uncorrectable word traps.
 task automatic test_review_stop_bit_ce();
   int bundle_at;
   logic [31:0] info = log_info(
@@ -237,11 +239,13 @@ task automatic test_review_stop_bit_ce();
   start_core();
   review_finish();
   check(iss_traps == 1, $sformatf("%0d traps, expected 1", iss_traps));
+  check(iss_replays == 1, $sformatf("%0d replays, expected 1", iss_replays));
   u_apb.expect_read(LDSP_APB_TREC_INFO, info);
   u_apb.expect_read(LDSP_APB_TREC_ADDR, bundle_at + 8);
   u_apb.expect_read(LDSP_APB_TREC_PC, bundle_at + 8);
   u_apb.expect_read(LDSP_APB_ERRCNT0 + 4 * LDSP_ARR_PTCM, 2);
   u_apb.expect_read(LDSP_APB_REPLAYS, 1);
+  expect_error_records();
 endtask
 
 // BRANCH OUT OF A LOOP
