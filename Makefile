@@ -7,7 +7,7 @@ TB_F     := dv/ldsp_tb.f
 TOP      := ldsp_core
 export BUILD JOBS
 
-.PHONY: all ci lint lint-verilator lint-slang elab test test-unit test-top mutants model synth clean
+.PHONY: all ci lint lint-verilator lint-slang elab test test-unit test-top mutants model synth campaign clean
 
 all: lint test elab
 
@@ -49,6 +49,12 @@ model:
 
 synth:
 	bash syn/synth.sh $(BUILD)/synth
+
+# RUNS single-bit upsets on fixed seeds, from FIRST
+RUNS  ?= 1000
+FIRST ?= 1
+campaign:
+	bash dv/scripts/campaign.sh $(RUNS) $(FIRST)
 
 clean:
 	rm -rf $(BUILD)

@@ -43,7 +43,8 @@ failing case with it.
      - high
      - Every program TCM read-modify-write holds the bank from read to
        write, and the scrubber writes only a word it found correctable.
-     - ``model/ldsp_bankword.m``, no test yet (scrubber not built)
+     - ``model/ldsp_bankword.m``, ``scrub_dma_write``,
+       ``scrub_meet_drain_dma``
    * - DR-4
      - Back-to-back odd-halfword vector stores drain at one per three cycles
        but arrive at one per cycle, and the store buffer overflows.
@@ -94,7 +95,8 @@ failing case with it.
      - One poison rule for every read-modify-write, the scrubber leaves an
        uncorrectable word alone, and poison stays uncorrectable after one
        more flip.
-     - ``dma_poison``, ``dv/unit/lsu``, ``dv/unit/secded``,
+     - ``dma_poison``, ``scrub_dtcm``, ``scrub_ptcm``,
+       ``weak_drain_poison``, ``dv/unit/lsu``, ``dv/unit/secded``,
        ``model/ldsp_bankword.m``
    * - DR-10
      - A program TCM correctable error repairs first and refetches at

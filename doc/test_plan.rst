@@ -41,7 +41,8 @@ Status
      - FIR MAC-slot use, DMA wait and throughput, branch penalty and issue
        rate. The correctable-error cost needs replay.
    * - Upset campaign
-     - not written yet (needs replay and injection)
+     - written, ``make campaign`` outside CI and 100 fixed seeds in
+       ``make test``
    * - Murphi models
      - ``model/ldsp_bankword.m`` and ``model/ldsp_pipeline.m``, run by
        ``make model`` outside CI
@@ -114,6 +115,56 @@ Top-level directed tests
    * - ``hold_mac_chain_sweep``
      - the same hold swept over a MAC chain with vector loads and over a
        MAC then read-out chain
+   * - ``apb_map``
+     - reset value, access rule and reserved bits of every APB register,
+       PSLVERR with PRDATA 0 on every unmapped word offset, PSLVERR and no
+       effect on writes to read-only registers, write-only registers read 0
+   * - ``apb_first_cycle``
+     - APB accesses during reset and in the first cycle after it (ID, BOOT,
+       CTRL.RUN, INJ_INDEX, SCRUB_CTRL), also after a reset in mid-run
+   * - ``apb_reset_scrub``, ``apb_reset_inject``
+     - reset at every cycle of the scrubber's read and fix of a correctable
+       word, and reset while an injection is armed or its read-modify-write
+       is in progress. The word keeps its old or its new code, and every
+       scrubber and injection register reads 0 after reset
+   * - ``inject_srf``, ``inject_vrf``, ``inject_acc``, ``inject_dtcm``,
+       ``inject_ptcm``
+     - APB injection of one and two bits into each array while the FIR, the
+       dot products or a random program run, each placed just after the last
+       read of the word for a while. The end state, the kernel outputs, the
+       error log, the trap record and the counters are compared with the
+       model, which is told of each flip when ``ij_done`` fires
+   * - ``inject_fbuf``, ``inject_stbuf``, ``inject_pipe``, ``inject_ctrl``
+     - the same for the arrays the model does not hold: every fetch-buffer
+       word, store-buffer entries under back-to-back unaligned stores (two
+       flipped check bits must poison the word), all 21 parity registers,
+       and control words, with two bits in LC0 ending in the fatal halt
+   * - ``inject_arm``
+     - INJ_ARM read back while an injection waits, disarm, a target changed
+       while armed, and an index outside each array (fires, changes nothing)
+   * - ``scrub_dtcm``, ``scrub_ptcm``
+     - correctable words at both ends and inside each TCM are rewritten with
+       their clean code, uncorrectable and poisoned words are left as they
+       are, logged with UE and set ERRIRQ, and the log, SCRUB_STAT flags,
+       DPOS, PPOS and SCRUB_PASS follow each walk, also when stopped and
+       resumed, at INTERVAL 3 and with a kernel running
+   * - ``scrub_pass_time``
+     - the pass time of both walks with and without core and DMA traffic
+   * - ``scrub_meet_drain_dma``, ``scrub_meet_repair``, ``scrub_dma_write``
+     - the requests that meet on one word (below)
+   * - ``dma_wait_scrub``, ``dma_wait_inject``
+     - ``dma_wait`` with both walks at INTERVAL 0, and with correctable
+       words injected ahead of the core's loads so that it replays
+   * - ``weak_ptcm_redirect``
+     - a stream of partial DMA writes to one program TCM bank while a loop
+       takes a branch every iteration. No redirect waits more than five
+       cycles beyond the branch cost
+   * - ``weak_drain_poison``
+     - two drains in a row that each find two poisoned edge words log and
+       count four events
+   * - ``weak_ctrl_two``
+     - two control words flipped in one cycle, twice. Each flip counts in
+       ERRCNT
 
 Still to write: every control register through MTC and MFC.
 
@@ -188,22 +239,48 @@ specification's limit.
   12 cycles. It needs replay. Until then correctable errors trap.
 * DMA wait under continuous unaligned vector loads and stores against 16
   cycles, and the sustained rate against 128 MB/s (``dma_wait``, and at
-  unit level ``dv/unit/lsu`` and ``dv/unit/axi``).
+  unit level ``dv/unit/lsu`` and ``dv/unit/axi``), again with the scrubber
+  at INTERVAL 0 (``dma_wait_scrub``) and with injections and replays
+  (``dma_wait_inject``).
+* Scrubber pass time, idle against (INTERVAL + 1) cycles per word, and under
+  core and DMA traffic as a figure only (``scrub_pass_time``, lines
+  ``SCRUB_PASS_CYCLES``).
 * Taken-branch cost (``scalar_branch_penalty``) and the issue rate
   (``scalar_issue_rate``).
 
 Upset campaign
 --------------
 
-10,000 single-bit upsets at random times and places (register files,
-accumulators, both TCMs, the store buffer and the parity-protected pipeline
-registers) during kernel runs. Each run ends with a store sweep of every
-register and a scrubber pass, and counts as passed when its final state and
-error log match the model. At least 99.5 % must pass with the correction
-logged, and every other run must trap. A silent difference fails the
-campaign. Runs in which the upset was overwritten before any read are
-reported separately. Not written yet, and it needs replay, the scrubber and
-injection.
+Each run (test ``campaign_s<seed>``) runs the FIR, the radix-4 FFT, the dot
+products or a random program, and flips one bit at a random cycle. The seed
+draws the kernel, the array in proportion to its bits, the word, the bit and
+the cycle. Every program ends with a sweep that stores every scalar and
+vector register and reads out every accumulator, and a TCM word that nothing
+read by then gets one scrubber pass, so an upset that is neither read nor
+overwritten is not possible.
+
+The upsets use the backdoor tasks of ``dv/tb/ldsp_upset.svh``. Register
+files and TCM words are flipped while the core is halted for a moment by
+CTRL.HALT and its store buffer has drained, so no read in flight races the
+flip and the model is told of it exactly. Parity registers and control words
+are flipped while the core runs. The fetch buffer and the store buffer are
+reached through the APB injection instead, because the testbench has no
+backdoor path into them.
+
+A run is classed as:
+
+* corrected: the end state and the kernel outputs match, and the log and
+  counters show the correction as predicted
+* trapped: a precise ECC trap or the fatal halt, with the end state and log
+  as the model predicts
+* overwritten: nothing logged and the end state matches (reported apart)
+* silent: a commit, end-state or kernel-output difference
+* log: the result matches but the log or counters differ
+* hang: the core does not halt within the run's watchdog
+
+``make campaign`` (``dv/scripts/campaign.sh``, RUNS and FIRST) runs the
+seeds in parallel and prints the counts per array. Seeds 1 to 100 are in
+``make test``.
 
 The store-buffer flags are triplicated in ``ldsp_tmr_reg``. The netlist
 check in ``dv/unit/tmr`` synthesizes the store buffer, confirms three
@@ -239,8 +316,12 @@ Corner cases of the requirements
        must end. Needs replay.
    * - The scrubber, a DMA write and a draining store on one bank word in the
        same cycle
-     - Align the three requests on one word and check the final value
-       against the arbiter order. Needs the scrubber.
+     - A byte store, a partial DMA write to two other bytes and the
+       scrubber's read of the word, with a correctable flip placed after the
+       store's check read. The word reached by the walk is stepped across the
+       drain and the DMA beat. Every order must end with all written bytes,
+       the flip corrected and clean check bits
+       (``scrub_meet_drain_dma``).
    * - An interrupt arriving while a bundle replays
      - Raise an enabled interrupt in the cycle after detection. It must be
        taken only after the replayed bundle commits. Needs replay.
@@ -286,8 +367,10 @@ directed test, so that the RTL is shown to follow the rule that replaced it.
      - Directed test
    * - A scrubber that writes without holding the bank loses a DMA write
        landing between its read and write.
-     - Scrubber pass over a word with one flipped bit while a full DMA write
-       hits it, then read back. Needs the scrubber.
+     - Scrubber pass over a data or program word with one flipped bit while a
+       full or partial DMA write hits it, stepped over 13 cycles, then read
+       back (``scrub_dma_write``). A replay repair meeting the scrubber on
+       one word is ``scrub_meet_repair``.
    * - A repair from data kept with the bundle loses a DMA write landing
        between detection and repair.
      - A DMA read of a word with one flipped bit followed at once by a DMA

@@ -425,6 +425,9 @@ module ldsp_tb;
   `include "ldsp_tests_random.svh"
   `include "ldsp_tests_review.svh"
   `include "ldsp_tests_hold.svh"
+  `include "ldsp_tests_apb.svh"
+  `include "ldsp_tests_scrub.svh"
+  `include "ldsp_tests_campaign.svh"
 
   function automatic void prepare_memories(int seed);
     void'($urandom(seed));
@@ -444,6 +447,9 @@ module ldsp_tb;
     if (!known) random_test(name, known);
     if (!known) review_test(name, known);
     if (!known) hold_test(name, known);
+    if (!known) apb_test(name, known);
+    if (!known) scrub_test(name, known);
+    if (!known) campaign_test(name, known);
     if (!known) fail($sformatf("unknown test %s", name));
   endtask
 

@@ -73,3 +73,10 @@ task automatic upset_parity(string name);
     default: fail($sformatf("unknown parity register %s", name));
   endcase
 endtask
+
+// CONTROL WORDS
+// Words 0 to 16 are the control registers, 17 SCRATCH and 18 the committed PC.
+task automatic upset_ctrl(int word, logic [38:0] mask);
+  u_core.u_commit.u_ctrl_regs.cm_creg_mem_q[word] =
+      u_core.u_commit.u_ctrl_regs.cm_creg_mem_q[word] ^ mask;
+endtask
