@@ -358,7 +358,7 @@ endtask
 // INTERVAL 7 makes the walk slow enough to cut it at every cycle of one word's read and
 // repair. The cut word must hold its old or its corrected code, never anything else.
 task automatic test_apb_reset_scrub();
-  int word = 'h300;
+  int word = 'h41;
   logic [38:0] flip = 39'h1 << 11;
   logic [31:0] stat;
   bit slverr;
@@ -369,7 +369,7 @@ task automatic test_apb_reset_scrub();
   load_program();
   load_data();
   /* verilator unroll_disable */
-  for (int offset = 0; offset < 10; offset++) begin
+  for (int offset = 0; offset < 16; offset++) begin
     logic [31:0] data = {iss_dmem[4*word+3], iss_dmem[4*word+2], iss_dmem[4*word+1],
                          iss_dmem[4*word]};
     logic [38:0] clean = {secded_check(32, {32'h0, data})[6:0], data};

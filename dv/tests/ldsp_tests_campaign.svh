@@ -23,7 +23,7 @@ string campaign_parity[21] = '{
 };
 
 // Cycles from the run request to the start of the sweep, measured on these programs.
-int campaign_length[4] = '{4100, 800, 1500, 700};
+int campaign_length[4] = '{4100, 480, 700, 700};
 string campaign_kernel_name[4] = '{"fir", "fft", "dot", "random"};
 
 function automatic void campaign_build_table();
@@ -178,7 +178,7 @@ task automatic test_campaign(int seed);
     default: begin
       campaign_pause(ended);
       campaign_flip(array, word, bit_index);
-      if (!ended) apb_write(LDSP_APB_CTRL, 32'h1);
+      if (!ended) start_core();
     end
   endcase
 

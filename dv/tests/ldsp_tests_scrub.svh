@@ -22,16 +22,13 @@ endfunction
 
 always @(posedge clk) begin
   if (rst_n && u_core.ij_done === 1'b1) begin
-    logic [3:0] array = u_core.ij_array;
-    logic [15:0] index = u_core.ij_index;
-    logic [71:0] mask = u_core.ij_mask;
     inject_fired++;
-    inject_last_array = array;
-    inject_last_index = index;
-    inject_last_mask = mask;
+    inject_last_array = u_core.ij_array;
+    inject_last_index = u_core.ij_index;
+    inject_last_mask = u_core.ij_mask;
     inject_last_cycle = cycle;
     #1;
-    if (inject_tell_model) inject_notify(array, index, mask);
+    if (inject_tell_model) inject_notify(inject_last_array, inject_last_index, inject_last_mask);
   end
 end
 
@@ -506,9 +503,11 @@ task automatic test_inject_stbuf();
   stbuf_run(1, 72);
 endtask
 
-// Every parity register, one flip each, half of them with two mask bits.
+// Every parity register, one flip each, half of them with two mask bits, in a loop of
+// four-slot bundles so that every stage of every unit holds a bundle in every cycle.
 task automatic test_inject_pipe();
   int index[$];
+  int at;
   logic [31:0] count;
   max_cycles = 600000;
   /* verilator unroll_disable */
@@ -516,7 +515,20 @@ task automatic test_inject_pipe();
   /* verilator unroll_disable */
   for (int unit = 1; unit <= 4; unit++)
   for (int stage = 1; stage <= 4; stage++) index.push_back(unit * 8 + stage);
-  kernel_run_start(KERNEL_RANDOM, 81, 3000, 0);
+  prepare_memories(81);
+  asm_prologue();
+  asm_li(4, 1500);
+  at = asm_b1(asm_loop(0, 4, 0));
+  void'(asm_b4(asm_addi(10, 10, 1), asm_lw(11, 8, 4), asm_vmac(0, 1, 2), asm_vadd(3, 3, 4)));
+  void'(asm_b4(asm_add(12, 12, 10), asm_vld(5, 8, 34), asm_vmac(1, 5, 2), asm_vxor(6, 3, 5)));
+  asm_patch(at, asm_here());
+  asm_end();
+  reset_core();
+  load_program();
+  load_data();
+  clear_trace();
+  iss_check_on = 1;
+  start_core();
   repeat (100) @(posedge clk);
   /* verilator unroll_disable */
   foreach (index[i]) begin
@@ -525,7 +537,9 @@ task automatic test_inject_pipe();
     repeat (20) @(posedge clk);
     check(!halted, $sformatf("program ended before parity injection %0d", i));
   end
-  kernel_run_end(KERNEL_RANDOM, "PIPE", 0);
+  wait_until_halted(20000);
+  settle();
+  compare_state();
   check(iss_refetches == index.size(), $sformatf("%0d refetches for %0d parity flips",
                                                  iss_refetches, index.size()));
   read_errcnt(LDSP_ARR_PIPE, count);
@@ -614,19 +628,21 @@ task automatic test_inject_arm();
     check(inject_fired <= previous + 1, "one injection fired twice");
   end
 
-  // a rewrite while armed retargets the injection: PIPE first, then r12 before it fires
+  // a rewrite while armed retargets the injection: PIPE first, then r13, which only the
+  // sweep reads, before it fires
   inject_arm(LDSP_ARR_PIPE, 3, 72'h1);
-  apb_write(LDSP_APB_INJ_INDEX, 12);
+  apb_write(LDSP_APB_INJ_INDEX, 13);
   apb_write(LDSP_APB_INJ_ARRAY, {28'h0, LDSP_ARR_SRF});
   inject_wait_fired("retargeted injection", 3);
-  check(inject_last_array == LDSP_ARR_SRF && inject_last_index == 12,
-        "the retargeted injection did not hit r12");
+  check(inject_last_array == LDSP_ARR_SRF && inject_last_index == 13,
+        $sformatf("the retargeted injection hit array %0d index %0d, not r13", inject_last_array,
+                  inject_last_index));
 
   iss_check_on = 1;
   start_core();
   kernel_run_end(KERNEL_DOT, "after disarm and out-of-range injections");
   check(iss_refetches == 0, "a disarmed PIPE injection fired");
-  check(iss_errcnt[LDSP_ARR_SRF] == 1, "r12 flip not seen by the model");
+  check(iss_errcnt[LDSP_ARR_SRF] == 1, "r13 flip not seen by the model");
   apb_expect(LDSP_APB_ERRCNT0 + 4 * LDSP_ARR_PIPE, 0);
 endtask
 
@@ -850,6 +866,7 @@ task automatic test_scrub_pass_time();
         $sformatf("program pass at INTERVAL 1 took %0d cycles, not 8192", program_slow));
 
   // continuous unaligned vector traffic and a DMA stream on both TCMs
+  asm_clear();
   asm_vector_traffic(120000);
   dma_setup();
   iss_check_on = 1;
@@ -863,8 +880,8 @@ task automatic test_scrub_pass_time();
     begin
       while (!halted && cycle < max_cycles - 10000) begin
         if (axi_idle()) begin
-          void'(axi_read(DMA_DTCM_FREE + 'h40 * $urandom_range(255), 16, 3, AXI_INCR));
-          void'(axi_write(DMA_DTCM_FREE + 'h4000 + 'h40 * $urandom_range(255) + 2, 16, 3,
+          void'(axi_read(DMA_DTCM_FREE + 'h100 * $urandom_range(63), 16, 3, AXI_INCR));
+          void'(axi_write(DMA_DTCM_FREE + 'h4000 + 'h100 * $urandom_range(63) + 2, 16, 3,
                           AXI_INCR, 50));
           void'(axi_write(DMA_PTCM_FREE + 'h40 * $urandom_range(255), 8, 3, AXI_INCR, 50));
         end
