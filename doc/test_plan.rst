@@ -255,9 +255,9 @@ Each run (test ``campaign_s<seed>``) runs the FIR, the radix-4 FFT, the dot
 products or a random program, and flips one bit at a random cycle. The seed
 draws the kernel, the array in proportion to its bits, the word, the bit and
 the cycle. Every program ends with a sweep that stores every scalar and
-vector register and reads out every accumulator, and a TCM word that nothing
-read by then gets one scrubber pass, so an upset that is neither read nor
-overwritten is not possible.
+vector register and reads out every accumulator. A TCM word that nothing read
+by then is read once more, by a scrubber pass on every tenth seed and by a
+DMA read on the others, so every upset is either read or overwritten.
 
 The upsets use the backdoor tasks of ``dv/tb/ldsp_upset.svh``. Register
 files and TCM words are flipped while the core is halted for a moment by

@@ -85,8 +85,9 @@ task automatic campaign_flip(logic [3:0] array, int word, int bit_index);
   endcase
 endtask
 
-// Ends a TCM upset that no read found with one scrubber pass over that TCM.
-task automatic campaign_scrub(logic [3:0] array, int word, output bit found);
+// Ends a TCM upset that no read found with one scrubber pass over that TCM on every tenth
+// seed, and with a DMA read of the word on the others, which is much shorter.
+task automatic campaign_scrub(logic [3:0] array, int word, bit by_scrubber, output bit found);
   bit program_walk = array == LDSP_ARR_PTCM;
   logic [71:0] mask = program_walk ? iss_pword_flip[word] : {33'h0, iss_dword_flip[word]};
   int k = program_walk ? 64 : 32;
@@ -97,23 +98,33 @@ task automatic campaign_scrub(logic [3:0] array, int word, output bit found);
   found = 0;
   if (syndrome == 0) return;
   read_errcnt(array, previous);
-  apb_write(LDSP_APB_SCRUB_CTRL, program_walk ? SCRUB_PEN : SCRUB_DEN);
-  scrub_wait_pass(program_walk, 1, program_walk ? 12000 : 40000);
-  apb_write(LDSP_APB_SCRUB_CTRL, 32'h0);
+  if (by_scrubber) begin
+    apb_write(LDSP_APB_SCRUB_CTRL, program_walk ? SCRUB_PEN : SCRUB_DEN);
+    scrub_wait_pass(program_walk, 1, program_walk ? 12000 : 40000);
+    apb_write(LDSP_APB_SCRUB_CTRL, 32'h0);
+  end else begin
+    axi_abort();
+    axi_gap_pct = 0;
+    axi_stall_pct = 0;
+    void'(axi_read(program_walk ? LDSP_AXI_PTCM_BASE + 8 * word : 4 * word, 1, 2, AXI_INCR));
+    axi_wait_idle();
+    check(axi_errors == 0, "DMA read of the upset word differs from the image");
+    repeat (10) @(posedge clk);
+  end
   read_errcnt(array, current);
   found = current == previous + 1;
-  check(found, $sformatf("scrubber pass counted %0d events for the upset word",
-                         current - previous));
-  log_event(log_info(ue, array, LDSP_SRC_SCRUB, 0, syndrome), program_walk ? 8 * word : 4 * word,
-            15'h0, 0);
+  check(found, $sformatf("%s counted %0d events for the upset word", by_scrubber ?
+                         "scrubber pass" : "DMA read", current - previous));
+  log_event(log_info(ue, array, by_scrubber ? LDSP_SRC_SCRUB : LDSP_SRC_DMA, 0, syndrome),
+            program_walk ? 8 * word : 4 * word, 15'h0, 0);
   if (ue) iss_errirq = 1;
   else if (program_walk) iss_pword_flip[word] = '0;
   else iss_dword_flip[word] = '0;
   if (!ue && program_walk)
-    check(read_pword(word) === ptcm_clean(word), "scrubber left the program word uncorrected");
+    check(read_pword(word) === ptcm_clean(word), "program word left uncorrected");
   if (!ue && !program_walk) begin
     read_data_now();
-    check(dtcm_seen[word] === dtcm_clean(word), "scrubber left the data word uncorrected");
+    check(dtcm_seen[word] === dtcm_clean(word), "data word left uncorrected");
   end
 endtask
 
@@ -190,7 +201,7 @@ task automatic test_campaign(int seed);
   run_cycles = cycle - run_start;
   settle();
 
-  // end state and kernel outputs, then TCM words that nothing read get one scrubber pass
+  // end state and kernel outputs, then a last read of a TCM word that nothing read
   data_errors = iss_check_errors;
   if (!hang) begin
     int previous = test_errors;
@@ -199,7 +210,8 @@ task automatic test_campaign(int seed);
     data_errors += test_errors - previous;
   end
   log_before = test_errors;
-  if (!hang && (array == LDSP_ARR_PTCM || array == LDSP_ARR_DTCM)) campaign_scrub(array, word, found);
+  if (!hang && (array == LDSP_ARR_PTCM || array == LDSP_ARR_DTCM))
+    campaign_scrub(array, word, seed % 10 == 0, found);
 
   // the log, against the model for the arrays it tracks and against the upset for the rest
   if (!hang) begin

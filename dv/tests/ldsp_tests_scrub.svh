@@ -628,21 +628,21 @@ task automatic test_inject_arm();
     check(inject_fired <= previous + 1, "one injection fired twice");
   end
 
-  // a rewrite while armed retargets the injection: PIPE first, then r13, which only the
-  // sweep reads, before it fires
+  // a rewrite while armed retargets the injection: PIPE first, then r17, which only the
+  // sweep reads, before it fires. Index 17 is also a PIPE stage, so it waits until then.
   inject_arm(LDSP_ARR_PIPE, 3, 72'h1);
-  apb_write(LDSP_APB_INJ_INDEX, 13);
+  apb_write(LDSP_APB_INJ_INDEX, 17);
   apb_write(LDSP_APB_INJ_ARRAY, {28'h0, LDSP_ARR_SRF});
   inject_wait_fired("retargeted injection", 3);
-  check(inject_last_array == LDSP_ARR_SRF && inject_last_index == 13,
-        $sformatf("the retargeted injection hit array %0d index %0d, not r13", inject_last_array,
+  check(inject_last_array == LDSP_ARR_SRF && inject_last_index == 17,
+        $sformatf("the retargeted injection hit array %0d index %0d, not r17", inject_last_array,
                   inject_last_index));
 
   iss_check_on = 1;
   start_core();
   kernel_run_end(KERNEL_DOT, "after disarm and out-of-range injections");
   check(iss_refetches == 0, "a disarmed PIPE injection fired");
-  check(iss_errcnt[LDSP_ARR_SRF] == 1, "r13 flip not seen by the model");
+  check(iss_errcnt[LDSP_ARR_SRF] == 1, "r17 flip not seen by the model");
   apb_expect(LDSP_APB_ERRCNT0 + 4 * LDSP_ARR_PIPE, 0);
 endtask
 
