@@ -7,7 +7,7 @@ TB_F     := dv/ldsp_tb.f
 TOP      := ldsp_core
 export BUILD JOBS
 
-.PHONY: all ci lint lint-verilator lint-slang elab test test-unit test-top mutants model synth tmr-netlist pnr pnr-place-timing clean
+.PHONY: all ci lint lint-verilator lint-slang elab test test-unit test-top mutants model synth tmr-netlist pnr pnr-place-timing campaign clean
 
 all: lint test elab
 
@@ -66,6 +66,12 @@ pnr-place-timing:
 	$(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$(abspath $(BUILD))/pnr NUM_CORES=$(JOBS) run \
 	  RUN_SCRIPT=$(CURDIR)/syn/place_timing.tcl RUN_LOG_NAME_STEM=3_4_place_timing
+
+# RUNS single-bit upsets on fixed seeds, from FIRST
+RUNS  ?= 1000
+FIRST ?= 1
+campaign:
+	bash dv/scripts/campaign.sh $(RUNS) $(FIRST)
 
 clean:
 	rm -rf $(BUILD)

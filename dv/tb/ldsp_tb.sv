@@ -435,6 +435,9 @@ module ldsp_tb;
   `include "ldsp_tests_ctrl.svh"
   `include "ldsp_tests_inject.svh"
   `include "ldsp_tests_replay.svh"
+  `include "ldsp_tests_apb.svh"
+  `include "ldsp_tests_scrub.svh"
+  `include "ldsp_tests_campaign.svh"
 
   function automatic void prepare_memories(int seed);
     void'($urandom(seed));
@@ -457,6 +460,9 @@ module ldsp_tb;
     if (!known) ctrl_test(name, known);
     if (!known) inject_test(name, known);
     if (!known) replay_test(name, known);
+    if (!known) apb_test(name, known);
+    if (!known) scrub_test(name, known);
+    if (!known) campaign_test(name, known);
     if (!known) fail($sformatf("unknown test %s", name));
   endtask
 
