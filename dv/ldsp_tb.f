@@ -21,4 +21,7 @@ dv/bind/ldsp_ptcm_sva.sv
 dv/bind/ldsp_vmac_sva.sv
 dv/bind/ldsp_valu_sva.sv
 dv/bind/ldsp_commit_chk.sv
+dv/bind/ldsp_dtcm_arb_prop.sv
+dv/bind/ldsp_ptcm_arb_prop.sv
+dv/bind/ldsp_commit_prop.sv
 dv/tb/ldsp_tb.sv

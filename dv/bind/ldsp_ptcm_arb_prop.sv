@@ -1,0 +1,105 @@
+// Program TCM arbiter properties, each one clocked expression so that SymbiYosys proves the same text.
+module ldsp_ptcm_arb_prop (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        fe_req_f1,
+    input logic        fe_redirect_f1,
+    input logic [10:0] fe_line_f1,
+    input logic        pt_gnt_f1,
+    input logic        redirect_gnt,
+    input logic [ 1:0] seq_gnt,
+    input logic [ 1:0] dma_gnt,
+    input logic [ 1:0] rep_gnt,
+    input logic [ 1:0] scr_gnt,
+    input logic [ 1:0] rmw_write,
+    input logic [ 1:0] hold,
+    input logic        axi_pt_req,
+    input logic        pt_dma_gnt,
+    input logic [ 1:0] bank_read,
+    input logic [ 1:0] bank_write,
+    input logic [19:0] bank_row
+);
+
+  localparam int WaitLimit = 16;
+
+  // Rows of a redirect, the even bank taking line + 1 when the line is odd
+  wire [9:0] even_row = fe_line_f1[10:1] + {9'd0, fe_line_f1[0]};
+  wire [9:0] odd_row = fe_line_f1[10:1];
+
+  // Users of each bank, at most one bit set in each
+  logic [1:0] single;
+  logic [5:0] users;
+
+  always_comb begin
+    for (int bank = 0; bank < 2; bank++) begin
+      users = {
+        redirect_gnt, seq_gnt[bank], dma_gnt[bank], rep_gnt[bank], scr_gnt[bank], rmw_write[bank]
+      };
+      single[bank] = (users & (users - 6'd1)) == 6'd0;
+    end
+  end
+
+  // Cycles the present DMA beat has waited for its grant
+  logic [4:0] dma_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) dma_wait_q <= 5'd0;
+    else if (!axi_pt_req || pt_dma_gnt) dma_wait_q <= 5'd0;
+    else if (dma_wait_q != 5'd31) dma_wait_q <= dma_wait_q + 5'd1;
+  end
+
+  // ONE GRANT PER BANK
+  p_one_grant_per_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) single == 2'b11);
+
+  p_bank_busy_only_when_granted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (bank_read | bank_write) ==
+      ({2{redirect_gnt}} | seq_gnt | dma_gnt | rep_gnt | scr_gnt | rmw_write));
+
+  // WHOLE OR NOTHING
+  p_redirect_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !redirect_gnt ||
+      (bank_read == 2'b11 && bank_write == 2'b00 && bank_row == {odd_row, even_row}));
+
+  p_fetch_grant_requested :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pt_gnt_f1 == (redirect_gnt || seq_gnt != 2'b00) &&
+      (!redirect_gnt || (fe_req_f1 && fe_redirect_f1)) &&
+      (seq_gnt == 2'b00 || (fe_req_f1 && !fe_redirect_f1)));
+
+  // HELD BANK
+  p_hold_keeps_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (hold & ({2{redirect_gnt}} | seq_gnt | dma_gnt | rep_gnt | scr_gnt)) == 2'b00);
+
+  p_hold_writes_last :
+  assert property (@(posedge clk) disable iff (!rst_n) (rmw_write & ~hold) == 2'b00);
+
+  // DMA WAIT BOUND
+  p_dma_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_wait_q < 5'(WaitLimit));
+
+endmodule
+
+bind ldsp_ptcm ldsp_ptcm_arb_prop u_ptcm_arb_prop (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .fe_req_f1     (fe_req_f1),
+    .fe_redirect_f1(fe_redirect_f1),
+    .fe_line_f1    (fe_line_f1),
+    .pt_gnt_f1     (pt_gnt_f1),
+    .redirect_gnt  (redirect_gnt),
+    .seq_gnt       (seq_gnt),
+    .dma_gnt       (dma_gnt),
+    .rep_gnt       (rep_gnt),
+    .scr_gnt       (scr_gnt),
+    .rmw_write     (rmw_write),
+    .hold          (hold),
+    .axi_pt_req    (axi_pt_req),
+    .pt_dma_gnt    (pt_dma_gnt),
+    .bank_read     ({g_bank[1].read, g_bank[0].read}),
+    .bank_write    ({g_bank[1].write, g_bank[0].write}),
+    .bank_row      ({g_bank[1].row, g_bank[0].row})
+);
