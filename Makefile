@@ -7,7 +7,8 @@ TB_F     := dv/ldsp_tb.f
 TOP      := ldsp_core
 export BUILD JOBS
 
-.PHONY: all ci lint lint-verilator lint-slang elab test test-unit test-top mutants model synth clean
+.PHONY: all ci lint lint-verilator lint-slang elab test test-unit test-top coverage formal mutants model \
+	synth clean
 
 all: lint test elab
 
@@ -39,6 +40,13 @@ test-unit:
 
 test-top:
 	bash dv/scripts/run_suite.sh top
+
+# COVERAGE AND PROOFS
+coverage:
+	bash dv/scripts/coverage.sh
+
+formal:
+	bash dv/scripts/formal.sh
 
 mutants:
 	bash dv/scripts/mutants.sh run

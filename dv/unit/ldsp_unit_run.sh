@@ -1,14 +1,16 @@
 #!/bin/sh
 # Arguments: BUILD_DIR NAME TOP, then the Verilator options and files.
-# Plusargs for the simulation go in LDSP_SIM_ARGS.
+# Plusargs for the simulation go in LDSP_SIM_ARGS, extra Verilator options in
+# LDSP_VERILATOR_FLAGS.
 set -u
 build=${1:?build folder}
 name=${2:?test name}
 top=${3:?top module}
 shift 3
 mkdir -p "$build"
+# shellcheck disable=SC2086
 if ! verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-    --top-module "$top" -Mdir "$build/obj_$name" "$@" >"$build/${name}_build.log" 2>&1; then
+    ${LDSP_VERILATOR_FLAGS:-} --top-module "$top" -Mdir "$build/obj_$name" "$@" >"$build/${name}_build.log" 2>&1; then
   tail -n 20 "$build/${name}_build.log"
   echo FAIL
   exit 1

@@ -5,8 +5,9 @@ build=${1:?build folder}
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
 mkdir -p "$build"
+# shellcheck disable=SC2086
 if ! verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-    -I"$root/rtl/include" -I"$root/dv/models" -I"$here" --top-module ldsp_lsu_tb \
+    ${LDSP_VERILATOR_FLAGS:-} -I"$root/rtl/include" -I"$root/dv/models" -I"$here" --top-module ldsp_lsu_tb \
     -Mdir "$build/obj_lsu" \
     "$root/rtl/common/ldsp_secded_enc.v" "$root/rtl/common/ldsp_secded_dec.v" \
     "$root/rtl/common/ldsp_sram_1p.v" \
@@ -14,6 +15,7 @@ if ! verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
     "$root/dv/models/RM_IHPSG13_1P_1024x8_c2_bm_bist.v" \
     "$root"/rtl/mem/ldsp_*.v \
     "$root/dv/bind/ldsp_lsu_sva.sv" "$root/dv/bind/ldsp_dtcm_sva.sv" \
+    "$root/dv/bind/ldsp_dtcm_arb_prop.sv" \
     "$here/ldsp_lsu_tb.sv" >"$build/lsu_build.log" 2>&1; then
   tail -n 20 "$build/lsu_build.log"
   echo FAIL
