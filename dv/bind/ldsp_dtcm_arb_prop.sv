@@ -15,10 +15,9 @@ module ldsp_dtcm_arb_prop (
     input logic [  7:0] axi_dt_wstrb,
     input logic [ 15:0] dma_mask,
     input logic         dt_dma_gnt,
-    input logic         dt_rep_gnt,
-    input logic [ 15:0] rep_mask,
-    input logic         dt_scr_gnt,
-    input logic [ 15:0] scr_mask,
+    input logic [ 15:0] fix_owned,   // repair operations granted this cycle
+    input logic [ 15:0] ij_owned,    // injection granted this cycle
+    input logic [ 15:0] scr_owned,   // scrubber read granted this cycle
     input logic [ 15:0] rmw_hold,
     input logic [ 15:0] rmw_write,
     input logic [ 15:0] bank_en,
@@ -31,9 +30,8 @@ module ldsp_dtcm_arb_prop (
   wire [15:0] core_owned = dt_core_gnt_e1 ? ls_core_bank_e1 : 16'd0;
   wire [15:0] drn_owned = dt_drn_gnt ? ls_drn_bank : 16'd0;
   wire [15:0] dma_owned = dt_dma_gnt ? dma_mask : 16'd0;
-  wire [15:0] rep_owned = dt_rep_gnt ? rep_mask : 16'd0;
-  wire [15:0] scr_owned = dt_scr_gnt ? scr_mask : 16'd0;
-  wire [15:0] any_owned = core_owned | drn_owned | dma_owned | rep_owned | scr_owned;
+  wire [15:0] side_owned = fix_owned | ij_owned | scr_owned;
+  wire [15:0] any_owned = core_owned | drn_owned | dma_owned | side_owned;
 
   // A DMA write word with no strobes leaves its bank idle.
   wire [15:0] dma_strobe_banks = {8{|axi_dt_wstrb[7:4], |axi_dt_wstrb[3:0]}};
@@ -64,13 +62,13 @@ module ldsp_dtcm_arb_prop (
   p_one_grant_per_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
     ((core_owned & drn_owned) | (core_owned & dma_owned) | (drn_owned & dma_owned) |
-     ((core_owned | drn_owned | dma_owned) & (rep_owned | scr_owned)) |
-     (rep_owned & scr_owned)) == 16'd0);
+     ((core_owned | drn_owned | dma_owned) & side_owned) | (fix_owned & ij_owned) |
+     (fix_owned & scr_owned) | (ij_owned & scr_owned)) == 16'd0);
 
   // WHOLE OR NOTHING
   p_banks_match_grants :
   assert property (@(posedge clk) disable iff (!rst_n)
-    bank_en == (core_owned | drn_owned | dma_active | rep_owned | scr_owned | rmw_write));
+    bank_en == (core_owned | drn_owned | dma_active | side_owned | rmw_write));
 
   p_core_whole :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -114,10 +112,9 @@ bind ldsp_dtcm ldsp_dtcm_arb_prop u_dtcm_arb_prop (
     .axi_dt_wstrb   (axi_dt_wstrb),
     .dma_mask       (dma_mask),
     .dt_dma_gnt     (dt_dma_gnt),
-    .dt_rep_gnt     (dt_rep_gnt),
-    .rep_mask       (rep_mask),
-    .dt_scr_gnt     (dt_scr_gnt),
-    .scr_mask       (scr_mask),
+    .fix_owned      (dt_rep_gnt ? rep_mask : 16'd0),
+    .ij_owned       (16'd0),
+    .scr_owned      (dt_scr_gnt ? scr_mask : 16'd0),
     .rmw_hold       (rmw_hold),
     .rmw_write      ({
       g_bank[15].u_bank.rmw_write,

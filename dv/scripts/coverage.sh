@@ -132,6 +132,14 @@ if ! verilator_coverage --write "$build/merged.dat" "$build"/dat/*.dat > "$build
   exit 1
 fi
 
+# A whole file excluded in the waiver file is also removed from the report,
+# because Verilator keeps the points of a second inclusion of an include file.
+whole=$(sed -n 's/^coverage_off -file "\*\/\([^"]*\)"$/\1/p' "$waivers")
+for file in $whole; do
+  lcov --quiet --remove "$build/rtl.info" "*/$file" --branch-coverage --ignore-errors unused \
+    -o "$build/rtl.info" >> "$build/logs/merge.log" 2>&1 || fail "removing $file failed"
+done
+
 # PER FILE
 say ""
 say "RTL lines and branches per file (verilator_coverage, lcov)"
@@ -184,6 +192,7 @@ annotated=0
 while IFS= read -r path; do
   copy=$build/annotated/$(basename "$path")
   [ -f "$copy" ] || continue
+  grep -qx "$(basename "$path")" <<< "$whole" && continue
   annotated=$((annotated + 1))
   awk -v f="$path" '/^[%~][0-9]/ {printf "  %s:%d: %s\n", f, FNR - 1, $0}' "$copy"
 done < <(cd "$root" && find rtl -name '*.v' -o -name '*.vh' | sort) > "$build/missed.txt"
