@@ -54,12 +54,15 @@ synth:
 tmr-netlist:
 	sh dv/unit/tmr/run.sh $(BUILD)/unit $(BUILD)/synth/ldsp_core_syn.v
 
-# Layout with OpenROAD-flow-scripts, in the build folder; PNR_TARGET picks the last stage
+# Layout with OpenROAD-flow-scripts, in the build folder; PNR_TARGET picks the last
+# stage, and PNR_NETLIST starts from a netlist of make synth instead of the flow's synthesis
 PNR_TARGET ?= finish
+PNR_NETLIST ?=
 pnr:
 	mkdir -p $(BUILD)/pnr
 	$(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  WORK_HOME=$(abspath $(BUILD))/pnr NUM_CORES=$(JOBS) $(PNR_TARGET)
+	  WORK_HOME=$(abspath $(BUILD))/pnr NUM_CORES=$(JOBS) \
+	  $(if $(PNR_NETLIST),SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST))) $(PNR_TARGET)
 
 # Timing of the placed and repaired core (flow stage 3_4) with placement parasitics
 pnr-place-timing:

@@ -34,11 +34,14 @@ Targets not met or not measured
   every other one trapped) has not been run. Directed upset tests exist for
   the scalar file, fetched words, control registers, loop counts, parity
   registers and the store buffer.
-- Timing at 64 MHz is not closed. ``make synth`` maps the core to 275,222
-  SG13G2 cells (4.0 mm2 of standard cells, SRAM macros excluded) and times it
-  at the slow corner before placement. Its worst slack (-55 ns) is dominated
-  by nets that no placement-aware buffering has repaired yet, so it is not a
-  figure of the logic depth. ``make pnr`` does not exist yet.
+- Timing at 64 MHz is not closed. After global placement and repair the
+  worst setup slack at the slow corner is -38.29 ns and the total negative
+  slack -251,079 ns (``make pnr-place-timing``). The failing logic is one
+  chain from the E1 operand forward through the address generator,
+  store-buffer overlap, bank grant and E1 hold into issue, the taken-branch
+  redirect, the program TCM arbiter and the AXI burst counters.
+  ``doc/timing.rst`` gives the path and the proposed RTL fixes. Clock tree
+  synthesis and routing have not been run.
 - The gate-level check that the synthesized netlist leaves reset with every
   control output known has not been run.
 
@@ -59,10 +62,11 @@ Weaknesses found
   poison code). Found by reading the drain path.
 - A correctable upset in two control words in the same cycle is corrected in
   both but logged once.
-- Yosys flattens the ``ldsp_tmr_reg`` wrapper, so the three copies of each
-  store-buffer flag survive synthesis only through the ``keep`` attributes on
-  the registers and their processes. ``dv/unit/tmr`` checks this on the
-  generic netlist. The same check on the SG13G2 netlist has not been run.
+- The three copies of each store-buffer flag survive synthesis only through
+  the ``keep`` attributes on the registers and their processes of
+  ``ldsp_tmr_reg``. ``dv/unit/tmr`` checks this on the generic netlist in CI,
+  and ``make tmr-netlist`` checks it on the SG13G2 netlist of ``make synth``
+  outside CI, because that check needs the PDK cell models.
 - Two of the 29 mutants are waived, each with its reason in
   ``dv/mutants/mutants.tsv``: a reset value that the first issued bundle
   overwrites before anything reads it, and a parity flag that is only wrong in

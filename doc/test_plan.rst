@@ -208,7 +208,10 @@ injection.
 The store-buffer flags are triplicated in ``ldsp_tmr_reg``. The netlist
 check in ``dv/unit/tmr`` synthesizes the store buffer, confirms three
 distinct flops per flag bit and a voter, and injects into each copy of the
-netlist to show that the vote masks it.
+netlist to show that the vote masks it. ``make tmr-netlist`` runs the same
+check on the store buffer cut out of the SG13G2 netlist of ``make synth``,
+on the PDK cell models. A cell-model flop keeps its state in a primitive, so
+there the copy's output is forced for one clock instead of flipped.
 
 Corner cases of the requirements
 --------------------------------

@@ -10,6 +10,8 @@ report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
   -format end -digits 3
 report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 \
   -fields {fanout capacitance slew} -digits 3
+report_checks -path_delay max -group_path_count 200000 -endpoint_path_count 1 \
+  -slack_max 0 -format end -digits 3 > $::env(REPORTS_DIR)/3_4_setup_endpoints.rpt
 
 # HOLD, FAST CORNER
 report_worst_slack -min -digits 3

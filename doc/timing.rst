@@ -1,0 +1,491 @@
+Loughor-DSP timing and area
+===========================
+
+The core is laid out with the stock OpenROAD flow scripts for IHP SG13G2 at one
+64 MHz clock (15.625 ns). Both TCMs sit on the PDK's single-port SRAM macros
+and every other bit of state is a flop. These notes hold the layout
+configuration, the area of each unit, the timing measured after global
+placement and the RTL changes that we propose for the paths that fail.
+
+Flow configuration
+------------------
+
+``syn/config.mk`` and ``syn/ldsp_core.sdc`` drive the flow. The configuration
+finds the RTL through ``rtl/ldsp_core.f`` from its own folder, so ``make pnr``
+runs in ``$(BUILD)/pnr`` without copying anything into the repository.
+``PNR_TARGET`` names the last flow target (``finish`` by default), and
+``make pnr-place-timing`` reports setup and hold of the placed core.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Setting
+     - Value
+   * - Front end
+     - ``SYNTH_HDL_FRONTEND = slang``, ``SYNTH_ARGS = -noabc``
+   * - Corners
+     - ``slow`` (1.08 V, 125 C) and ``fast`` (1.32 V, -40 C, macros -55 C)
+   * - Macros
+     - 32 data macros (16 x ``1024x32`` and 16 x ``1024x8``), 6 program
+       macros (4 x ``1024x64`` and 2 x ``1024x16``), placed by the macro
+       placer with a 20 um halo
+   * - Die and core
+     - 4500 x 4500 um die, core 20 um inside it
+   * - Macro power
+     - ``VDD!`` and ``VDDARRAY!`` to ``VDD``, ``VSS!`` to ``VSS``, Metal5
+       stripes over the Metal4 macro pins, joined to the TopMetal1 core grid
+       (``syn/ldsp_pdn.tcl``)
+   * - Placement
+     - density 0.55, routability-driven, not timing-driven
+   * - Repair margins
+     - ``HOLD_SLACK_MARGIN = 0.2``, ``SETUP_SLACK_MARGIN = 0``
+
+The flow's floorplan step normally runs a setup repair before placement. On
+an unplaced netlist it would size cells against wire-load models, so we set
+``REMOVE_ABC_BUFFERS`` instead. Global placement is not timing-driven on the
+first runs because its repeated buffering of 270,000 cells made it too slow
+to run next to the other work on this machine.
+
+Port constraints
+~~~~~~~~~~~~~~~~
+
+Every input except the clock has ``set_input_delay`` of 6.0 ns (max) and
+0.5 ns (min), and every output has ``set_output_delay`` of 6.0 ns (max) and
+0.5 ns (min), so the SoC fabric owns 40 % of the period on each side. The reset
+is released synchronously and is timed as recovery and removal against the
+same delays. There is one timing exception:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Exception
+     - Reason
+   * - ``set_false_path -from {irq_i[*] halt_i run_i}``
+     - The interrupt, halt and run lines are asynchronous and enter only
+       through the two-flop synchronizer ``ldsp_sync``.
+
+Area per unit
+-------------
+
+``make synth`` maps the core to SG13G2 cells with the unit hierarchy kept.
+Yosys optimizes across the unit boundaries (``synth -hieropt``), so logic that
+only feeds the testbench trace outputs of the commit unit is removed as in
+the flat flow. The table gives each unit with everything below it, from
+``$(BUILD)/synth/area.txt`` (``$(BUILD)/synth/area_units.txt`` has the next
+level down). Areas are from the slow-corner liberty and include the SRAM
+macros of the two TCMs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 12 16 16 12
+
+   * - Unit
+     - Cells
+     - Flops
+     - Area (um2)
+     - Flop area (um2)
+     - Share
+   * - dtcm
+     - 21,587
+     - 2,447
+     - 3,393,247
+     - 119,876
+     - 40.0 %
+   * - ptcm
+     - 3,705
+     - 249
+     - 1,263,705
+     - 12,198
+     - 14.9 %
+   * - vrf
+     - 42,767
+     - 4,992
+     - 819,519
+     - 244,552
+     - 9.7 %
+   * - vmac
+     - 50,185
+     - 2,954
+     - 639,014
+     - 144,713
+     - 7.5 %
+   * - lsu
+     - 32,428
+     - 4,472
+     - 573,262
+     - 219,078
+     - 6.8 %
+   * - issue
+     - 36,968
+     - 2,267
+     - 467,212
+     - 111,058
+     - 5.5 %
+   * - acc
+     - 12,213
+     - 3,008
+     - 300,222
+     - 147,358
+     - 3.5 %
+   * - valu
+     - 18,181
+     - 1,098
+     - 258,242
+     - 53,790
+     - 3.0 %
+   * - srf
+     - 14,047
+     - 1,248
+     - 250,376
+     - 61,138
+     - 3.0 %
+   * - commit
+     - 10,588
+     - 750
+     - 142,078
+     - 36,742
+     - 1.7 %
+   * - fetch
+     - 7,651
+     - 943
+     - 116,561
+     - 46,196
+     - 1.4 %
+   * - axi
+     - 3,864
+     - 905
+     - 78,874
+     - 44,335
+     - 0.9 %
+   * - scalar
+     - 5,205
+     - 451
+     - 71,937
+     - 22,094
+     - 0.8 %
+   * - errctl
+     - 2,839
+     - 553
+     - 47,040
+     - 27,091
+     - 0.6 %
+   * - decode
+     - 2,226
+     - 229
+     - 35,123
+     - 11,218
+     - 0.4 %
+   * - apb
+     - 788
+     - 65
+     - 10,332
+     - 3,184
+     - 0.1 %
+   * - sync
+     - 20
+     - 20
+     - 980
+     - 980
+     - 0.0 %
+   * - core total
+     - 266,418
+     - 26,651
+     - 8,484,618
+     - 1,305,601
+     - 100.0 %
+
+The standard cells take 4.24 mm2 (266,418 cells with the 38 macros counted
+as cells, 26,651 flops) and the macros 4.25 mm2. Without the cross-boundary
+optimization the same run gives 279,585 cells. The difference is logic whose
+outputs nothing in the core reads, such as the store data that the load-store
+unit carries to C only for the testbench trace.
+
+Of the data TCM, 3.03 mm2 are macros and 0.36 mm2 are the bank arbiters and
+read-modify-write paths. Of the program TCM, 1.22 mm2 are macros. The
+standard-cell area is therefore led by the vector register file (0.82 mm2),
+the MAC (0.64 mm2), the load-store unit (0.57 mm2) and issue (0.47 mm2).
+Flops are 31 % of the standard-cell area.
+
+Where area buys no protection or throughput
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Most of the area is the specified width (five 256-bit read ports, sixteen MAC
+lanes, a nine-word store buffer entry) and its code bits. We found these
+places where the logic does the same work twice. None of
+them has been changed yet.
+
+- Load correction in ``ldsp_lsu_align`` (83,000 um2) runs a full decoder on
+  each of the 16 bank words in E3, although E2 has already formed and
+  registered the 16 syndromes (``ls_syn_e3``) and at most nine words are used.
+  Correcting from the registered syndromes after the word rotation would need
+  nine syndrome-to-bit decoders and no syndrome trees. We estimate that this
+  saves about half of the unit.
+- Issue holds two forwarding networks per operand class (``u_sfwd_r``,
+  ``u_vfwd_r``, ``u_sfwd_e1``, ``u_vfwd_e1``, together 238,000 um2). The R
+  network of the vector operands only feeds the E1 operand registers, and
+  the E1 network re-forwards those registers in every E1 cycle. A producer
+  that is in E3 when its consumer is in R is in C during the consumer's
+  first E1 cycle, where the E1 network reaches it, so the R vector network
+  only needs its three C sources. Dropping the E3 source would save about a
+  quarter of ``u_vfwd_r`` (87,000 um2) by our estimate.
+
+Timing after global placement
+-----------------------------
+
+The whole core went through floorplan, macro placement, power grid, global
+placement and the flow's repair step (stage ``3_4_place_resized``) in 72
+minutes on this machine, with three threads and the netlist of ``make synth``
+given to the flow::
+
+    make pnr JOBS=3 PNR_NETLIST=$(BUILD)/synth/ldsp_core_syn.v \
+      PNR_TARGET=$(BUILD)/pnr/results/ihp-sg13g2/ldsp_core/base/3_4_place_resized.odb
+    make pnr-place-timing
+
+The run was made in a build folder of its own with the same configuration,
+so the two commands above are how it is repeated. The run that synthesizes with
+the flow's own Yosys script was started at the same time and was still in ABC
+mapping after two hours, so it has no figures here. The macro placer put the
+38 macros along the four edges of the die. The power grid step reported 135
+missing Metal1-to-TopMetal1 vias near the top edge, which we have not looked
+into yet.
+
+``make pnr-place-timing`` loads the repaired placement, estimates placement
+parasitics and reports both corners. Setup is at the slow corner and hold at
+the fast corner, before clock tree synthesis (ideal clock).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Figure
+     - Setup, slow
+     - Hold, fast
+   * - Worst slack
+     - -38.29 ns
+     - -0.35 ns
+   * - Total negative slack
+     - -251,079 ns
+     - -1,790 ns
+   * - Failing endpoints (clk group)
+     - 21,603
+     - 23,243
+   * - Failing recovery checks of the reset
+     - 150, worst -0.42 ns
+     -
+   * - Standard cells after repair
+     - 314,027 (4.67 mm2)
+     -
+
+Hold is repaired only after clock tree synthesis in this flow, so the hold
+figures only say that the 0.2 ns margin will cost buffers. The reset
+recovery failures come from the unbuffered reset tree and the flow's clock and
+reset buffering has not run yet.
+
+The twenty worst setup endpoints all end in the read burst counter of the
+AXI port (``u_axi/u_rd/u_burst``) at -38.29 ns to -38.06 ns, and every one
+of them has the same start point and logic. The failing endpoints by unit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Unit
+     - Failing endpoints
+     - Worst slack (ns)
+   * - axi
+     - 224
+     - -38.29
+   * - fetch
+     - 323
+     - -34.12
+   * - ptcm (macro pins)
+     - 84
+     - -33.62
+   * - issue
+     - 2,009
+     - -31.12
+   * - decode
+     - 229
+     - -30.80
+   * - lsu
+     - 4,437
+     - -26.81
+   * - scalar
+     - 159
+     - -25.88
+   * - valu
+     - 513
+     - -25.77
+   * - vmac
+     - 1,732
+     - -24.18
+   * - errctl
+     - 446
+     - -24.07
+   * - dtcm (macro pins and arbiters)
+     - 1,941
+     - -19.33
+   * - vrf
+     - 4,992
+     - -8.23
+   * - srf
+     - 1,248
+     - -6.04
+   * - acc
+     - 2,674
+     - -4.39
+   * - commit
+     - 592
+     - -2.18
+
+The paths out of both TCM macros meet timing (+1.33 ns from the data TCM
+outputs, +5.02 ns from the program TCM outputs), as do the output ports
+(+2.17 ns) and the inputs (+2.20 ns).
+
+The worst path
+~~~~~~~~~~~~~~
+
+Nearly every failing unit sits on one combinational chain that starts at the
+E2 result register of the scalar unit and runs through six units. The times
+are arrival times at the slow corner.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 58
+
+   * - Arrival
+     - Unit
+     - Logic
+   * - 3.7 ns
+     - scalar
+     - E2 result select of the scalar unit
+   * - 8.9 ns
+     - issue (``u_sfwd_e1``)
+     - E1 forwarding of the base operand, tag compare and mux
+   * - 12.4 ns
+     - lsu (``u_agu``)
+     - address generator, a ripple carry of nand3 stages
+   * - 22.2 ns
+     - lsu
+     - word span, bank set, store-buffer overlap and request
+   * - 24.0 ns
+     - dtcm
+     - whole-access bank grant
+   * - 26.9 ns
+     - lsu
+     - ``ls_hold_e1``
+   * - 31.6 ns
+     - (buffers)
+     - fan-out tree of the hold to every E1 register (4.7 ns)
+   * - 36.4 ns
+     - issue
+     - ``iss_issue_r``, then a second fan-out tree (4.2 ns)
+   * - 41.1 ns
+     - scalar
+     - ``sc_redirect_r`` (taken branch qualified by issue)
+   * - 43.8 ns
+     - fetch
+     - redirect request and line address
+   * - 46.2 ns
+     - ptcm
+     - line-bank arbitration, redirect above DMA
+   * - 53.4 ns
+     - axi
+     - DMA read grant into the read burst counter
+
+The same chain ends at the program TCM macro address (-33.62 ns), enable
+(-33.33 ns) and read enable (-33.38 ns) pins, at the loop counters of fetch
+(-34.12 ns), at the E1 operand registers of issue that recapture forwarded
+values during a hold (-31.12 ns), and, through the bank arbiters, at the
+data TCM macro address (-17.87 ns) and data (-19.33 ns) pins. The E1 part
+alone, from the scalar result register to ``ls_hold_e1``, takes 26.9 ns
+against a budget of 15.3 ns, and the R-stage part from ``ls_hold_e1`` to the
+program TCM address takes another 17 ns. Both paths that we expected to be
+long are therefore one path, because the taken-branch redirect is
+qualified by issue and issue by the E1 hold.
+
+Proposed RTL fixes
+~~~~~~~~~~~~~~~~~~
+
+Each fix keeps the 64 MHz clock, the two-cycle taken-branch penalty, the
+12-cycle replay limit, the 85 % MAC figure and the DMA bounds. None is
+implemented yet, and each must be timed again with ``make pnr-place-timing``
+after it lands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 58
+
+   * - Path
+     - Files (unit)
+     - Proposed change
+   * - E1 hold (forward, AGU, overlap, arbiter)
+     - ``ldsp_lsu.v``, ``ldsp_agu.v``, ``ldsp_stbuf.v``, ``ldsp_issue.v``
+       (dmem, front of issue)
+     - Move the address generator, the word span and bank set and the
+       store-buffer overlap check into R, on the R-forwarded base, and
+       register the bank set, row and overlap into E1. E1 then arbitrates
+       from flops and the hold is a few gates deep. A post-modified pointer
+       is forwarded inside the AGU from its own E1 result, so a chain of
+       post-modify loads (the FIR inner loop) never stalls. A base that
+       the scalar ALU produces in the bundle just before costs one interlock
+       cycle, which the scoreboard must then express.
+   * - Hold fan-out into E1 registers
+     - ``ldsp_issue.v``, ``ldsp_vslot_e1.v``, ``ldsp_vmac.v``, ``ldsp_valu.v``
+     - With the hold from flops (above) the fan-out tree is the only delay
+       left. Register a copy of each hold source per unit so each unit
+       drives its own E1 enables.
+   * - Redirect qualified by the hold
+     - ``ldsp_scalar.v``, ``ldsp_issue.v``, ``ldsp_fetch.v`` (front, scalar)
+     - Send the redirect when a taken branch is in R with its operands ready
+       (``!iss_stall_r``), whether or not E1 holds, and keep fetch at the
+       target while R waits. The target then arrives no later than today,
+       so the two-cycle penalty stays, and ``ls_hold_e1`` leaves the path
+       to the program TCM.
+   * - Branch compare to the program TCM address
+     - ``ldsp_scalar.v``, ``ldsp_fetch.v``, ``ldsp_ptcm.v`` (front, scalar)
+     - Compute the target and the fall-through line rows and both bank
+       requests in D, from the decoded offset and PC, so that the R compare
+       only selects between two registered rows at the macro pins. JR and
+       CALLR keep the register target and are the only case that adds an
+       adder after the forward.
+   * - Redirect to DMA grant to AXI
+     - ``ldsp_ptcm.v``, ``ldsp_axi_rd.v``, ``ldsp_axi_wr.v`` (front, dmem)
+     - Give the AXI side the program TCM grant one cycle late, as a
+       registered acknowledgement, so the burst counters never see the
+       arbitration of the same cycle. The measured longest DMA wait is 5
+       cycles against a bound of 16, so the extra cycle fits.
+   * - Forward before the AGU
+     - ``ldsp_issue.v`` (issue)
+     - Taken care of by the first fix, because the R forward already exists
+       and the E1 forward then feeds only data paths.
+
+Store-buffer flag triplication on the netlist
+---------------------------------------------
+
+``make tmr-netlist`` takes ``ldsp_stbuf`` out of the SG13G2 netlist of
+``make synth`` and runs the check of ``dv/unit/tmr`` on it with the PDK cell
+models in Icarus. On the netlist of this revision it passed:
+
+- each of the 12 pointer bits and the 8 valid and 8 committed flags has
+  three distinct ``sg13g2_dfrbpq_1`` flops, one per copy, each driving the
+  voter, 84 flops in all,
+- a store whose valid or committed flag is cleared in any one copy drains
+  exactly once with its own bank, row and code, for all six cases.
+
+A cell-model flop keeps its state in a primitive, so the upset is applied by
+forcing the copy's output for one clock, which the voter and the next state
+see as a flipped flop. Forcing two copies of the valid flag makes the check
+fail, as it must. The check needs the PDK, so it runs outside CI, while the
+generic-netlist check of ``dv/unit/tmr`` stays in CI.
+
+Not done yet
+------------
+
+- Clock tree synthesis, routing and the fast-corner hold repair have not
+  been run. ``make pnr`` goes on to them but has not been run past
+  placement.
+- The run with the flow's own synthesis has not reached placement.
+- The proposed RTL fixes are not implemented.

@@ -96,9 +96,12 @@ Verilator 5.052, slang, Yosys with `read_slang`, eqy, Icarus Verilog, rsync,
 ccache and Python 3 with NumPy. `.ci/run` installs the Debian packages of any
 that are missing.
 
-Outside CI: `make model` runs the Murphi models with rumur, and `make synth`
-synthesizes the core to SG13G2 cells with Yosys and times it at the slow corner
-with OpenSTA.
+Outside CI: `make model` runs the Murphi models with rumur, `make synth`
+synthesizes the core to SG13G2 cells with Yosys and prints the area of each
+unit, `make tmr-netlist` checks the store-buffer flag triplication on that
+netlist, and `make pnr` runs the OpenROAD flow (`syn/config.mk`) in
+`$(BUILD)/pnr`, with `make pnr-place-timing` reporting timing after placement.
+`doc/timing.rst` holds the results.
 
 ## Layout
 
@@ -129,8 +132,9 @@ with it. Targets are the specification's.
 | One-line RTL mutants killed | every joined row, at most two waived | 26 of 26 joined rows killed, 1 proved equivalent with eqy, 2 waived | `make mutants` |
 | Murphi, bank-word protocol | no error within five minutes | 876,617 states, no error, under 10 s | `make model` |
 | Murphi, pipeline | no error within five minutes | 5,364,084 states, no error, about 110 s | `make model` |
-| Standard cells after synthesis (SRAM macros excluded) | none set | 275,222 cells, 4.0 mm2 | `make synth` |
-| Setup slack at the slow corner, 64 MHz | not negative | not closed, see known issues | `make synth` |
+| Standard cells after synthesis (SRAM macros excluded) | none set | 266,380 cells, 4.24 mm2 | `make synth` |
+| Setup slack at the slow corner, 64 MHz, after global placement | not negative | -38.29 ns, TNS -251,079 ns | `make pnr-place-timing` |
+| Store-buffer flags on the SG13G2 netlist | three flops per bit, one upset masked | 84 flops, all six upsets masked | `make tmr-netlist` |
 
 `make ci` took 26 minutes through `.ci/run` on a clean clone on this 8-core machine, against an aim of ten
 minutes. Most of it is the mutant builds of the large MAC testbench and of the
