@@ -43,9 +43,9 @@ runs in ``$(BUILD)/pnr`` without copying anything into the repository.
 
 The flow's floorplan step normally runs a setup repair before placement. On
 an unplaced netlist it would size cells against wire-load models, so we set
-``REMOVE_ABC_BUFFERS`` instead. Global placement is not timing-driven on the
-first runs because its repeated buffering of 270,000 cells made it too slow
-to run next to the other work on this machine.
+``REMOVE_ABC_BUFFERS`` instead. Global placement is not timing-driven, to keep
+the first run of 270,000 cells short on a shared machine. We have not
+measured what timing-driven placement would change.
 
 Port constraints
 ~~~~~~~~~~~~~~~~
@@ -249,7 +249,9 @@ the flow's own Yosys script was started at the same time and was still in ABC
 mapping after two hours, so it has no figures here. The macro placer put the
 38 macros along the four edges of the die. The power grid step reported 135
 missing Metal1-to-TopMetal1 vias near the top edge, which we have not looked
-into yet.
+into yet. Routability-driven placement ended with 14 % of
+the global routing tiles overflowed (weighted congestion 1.12 on Metal2 to
+Metal5), so routing will need more area or fewer wide buses across the die.
 
 ``make pnr-place-timing`` loads the repaired placement, estimates placement
 parasitics and reports both corners. Setup is at the slow corner and hold at
