@@ -245,8 +245,11 @@ given to the flow::
 
 The run was made in a build folder of its own with the same configuration,
 so the two commands above are how it is repeated. The run that synthesizes with
-the flow's own Yosys script was started at the same time and was still in ABC
-mapping after two hours, so it has no figures here. The macro placer put the
+the flow's own Yosys script was started 20 minutes earlier. Its synthesis
+took 88 minutes, nearly all of it ABC mapping of the flat core, and gave
+578,637 cells and 10.81 mm2 with the macros (its ``synth_stat.txt``), about
+2.3 mm2 more standard cells than ``make synth``. It was in global placement
+when these notes were written, so it has no timing figures here. The macro placer put the
 38 macros along the four edges of the die. The power grid step reported 135
 missing Metal1-to-TopMetal1 vias near the top edge, which we have not looked
 into yet. Routability-driven placement ended with 14 % of
