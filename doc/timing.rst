@@ -245,7 +245,7 @@ given to the flow::
 
 The run was made in a build folder of its own with the same configuration,
 so the two commands above are how it is repeated. The run that synthesizes with
-the flow's own Yosys script was started 20 minutes earlier. Its synthesis
+the flow's own Yosys script was started 46 minutes earlier. Its synthesis
 took 88 minutes, nearly all of it ABC mapping of the flat core, and gave
 578,637 cells and 10.81 mm2 with the macros (its ``synth_stat.txt``), about
 2.3 mm2 more standard cells than ``make synth``. It was in global placement
