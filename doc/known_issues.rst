@@ -9,19 +9,12 @@ The tests named here stay in the suite.
 Features not built
 ------------------
 
-- Replay and repair of correctable errors. A correctable error in a fetched
-  word, a register file, an accumulator or a data read takes the precise trap
-  path (cause ECC) and is logged as correctable. The rules for replay are in
-  the specification but no RTL implements them.
 - The background scrubber for both TCMs. Its APB registers (0x0a0 and 0x0a4)
-  answer PSLVERR and the bank arbiters have its request port tied off.
+  answer PSLVERR and the bank arbiters have its request port tied off. The
+  program TCM serves scrub reads and fixes correctable words they find, which
+  ``dv/unit/fetch`` drives directly.
 - The error-injection registers (0x0c0 to 0x0d0, PSLVERR) and the parity
   injection control. The testbench flips bits by hierarchical access instead.
-  The fetch buffer has no injection port.
-- The data TCM's repair, injection and scrubber ports are built but tied off
-  at the top level, because the repair sequencer, the injection registers and
-  the scrubber that drive them are not built. The store-buffer injection
-  port of the load-store unit is tied off likewise.
 - The ``formal`` and ``coverage`` make targets. No SymbiYosys proof of commit
   atomicity, replay progress or the bank-arbiter bound exists yet, and line,
   branch and cover-point coverage is not collected.
@@ -29,8 +22,6 @@ Features not built
 Targets not met or not measured
 -------------------------------
 
-- The cost of a single correctable error (12 cycles at most) is not measured,
-  because replay is not built.
 - The upset campaign (10,000 single-bit upsets, 99.5 % corrected and logged,
   every other one trapped) has not been run. Directed upset tests exist for
   the scalar file, fetched words, control registers, loop counts, parity
@@ -46,31 +37,28 @@ Targets not met or not measured
 Failing tests
 -------------
 
-No test of ``dv/tests/ldsp_tests.list`` or ``dv/unit`` failed in the last
-``make ci`` run of this revision, so ``dv/tests/known_fail.list`` is empty.
+These top-level tests fail and are listed in ``dv/tests/known_fail.list``:
+
+- ``scalar_ecc_srf``, ``vec_ecc``, ``review_addr_reg_ce``,
+  ``ctrl_replay_srf`` and ``ctrl_replay_hold``. The reference model still
+  traps on a correctable error, so the commit checker reports the replay as
+  a missing trap.
+- ``scalar_ecc_fetch``, ``mem_ecc`` and ``review_stop_bit_ce``, for the same
+  reason, and because the program and data TCM repairs are not granted, so
+  the correctable word stays and its bundle traps after two replays.
 
 Weaknesses found
 ----------------
 
-- A continuous stream of partial DMA writes to one program TCM bank holds off
-  redirect fetches for as long as it lasts, because a read-modify-write that
-  holds the bank ranks above every fetch. Found by reading the arbiter.
-- The data TCM reports drain poison in two event slots per cycle, but error
-  control still takes one. The top level passes the first active slot, so
-  when one drain poisons two words the second event is missing from ERRCNT
-  and ELOG (both words are still written with the poison code). This ends
-  when error control takes both slots.
 - A DMA beat whose two words are both poisoned by a partial write reports
   one event, because the AXI slave has one error slot and error control
   takes one. The data TCM already returns both syndromes. Found by reading
   the DMA response path.
-- A correctable upset in two control words in the same cycle is corrected in
-  both but logged once.
 - Yosys flattens the ``ldsp_tmr_reg`` wrapper, so the three copies of each
   store-buffer flag survive synthesis only through the ``keep`` attributes on
   the registers and their processes. ``dv/unit/tmr`` checks this on the
   generic netlist. The same check on the SG13G2 netlist has not been run.
-- Two of the 29 mutants are waived, each with its reason in
+- Two of the 28 mutants are waived, each with its reason in
   ``dv/mutants/mutants.tsv``: a reset value that the first issued bundle
   overwrites before anything reads it, and a parity flag that is only wrong in
   the cycle after reset when no bundle is in C.
@@ -85,6 +73,12 @@ Weaknesses found
   found.
 - ``make ci`` takes longer than the ten minutes it aims at, mostly in the
   mutant builds of the MAC unit testbench and of the top-level testbench.
+- A PIPE injection into an SB or LS slot register fires as soon as its stage
+  holds a bundle, also when that bundle has no operation in the slot. The
+  parity checks of those two slots are qualified by the slot's own valid bit,
+  so such a flip reaches no check, changes nothing and logs nothing. The VM
+  and VA checks include the valid bit and catch it. Found by reading the
+  checks while building the injection.
 - The reference model does not predict the log after a fatal halt, after a
   drain-time poison or for DMA events. The tests that make these events
   check the log fields themselves.

@@ -20,7 +20,14 @@ module ldsp_fetch_sva (
     input logic [127:0] fe_syl_d,
     input logic [  2:0] fe_len_d,
     input logic [ 14:0] fe_next_pc_d,
-    input logic [  1:0] fe_cw_n_d
+    input logic [  1:0] fe_cw_n_d,
+    input logic         replay_q,
+    input logic         fe_replay_f1,
+    input logic         cm_replay,
+    input logic         cm_squash,
+    input logic         armed_q,
+    input logic         keep_named,
+    input logic         ij_fbuf_fire
 );
 
   // BUFFER BOUNDS
@@ -62,8 +69,9 @@ module ldsp_fetch_sva (
   a_take_valid :
   assert property (@(posedge clk) disable iff (!rst_n) dec_take_d |-> fe_v_d);
 
-  // A bundle that is not taken stays put unless fetch is redirected. The
-  // syllables past its end may change as the next line arrives.
+  // A bundle that is not taken stays put unless fetch is redirected or a
+  // buffer injection flips it. The syllables past its end may change as the
+  // next line arrives.
   logic [127:0] bundle_syl;
 
   always_comb begin
@@ -74,9 +82,25 @@ module ldsp_fetch_sva (
 
   a_held_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fe_v_d && !dec_take_d && !flush |=>
+    fe_v_d && !dec_take_d && !flush && !ij_fbuf_fire |=>
       fe_v_d && $stable(fe_pc_d) && $stable(bundle_syl) && $stable(fe_len_d)
       && $stable(fe_next_pc_d));
+
+  // REPLAY FETCH
+  // The restart after a replay meets no R redirect, because the pipeline
+  // behind fetch is empty.
+  a_replay_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_q |-> !redirect_r);
+
+  a_replay_with_squash :
+  assert property (@(posedge clk) disable iff (!rst_n) cm_replay |-> cm_squash);
+
+  a_replay_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) cm_replay |=> replay_q);
+
+  // Substitution is armed only by a replay that names the kept word.
+  a_armed_by_replay :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(armed_q) |-> $past(cm_replay && keep_named));
 
 endmodule
 
@@ -102,5 +126,12 @@ bind ldsp_fetch ldsp_fetch_sva u_fetch_sva (
     .fe_syl_d      (fe_syl_d),
     .fe_len_d      (fe_len_d),
     .fe_next_pc_d  (fe_next_pc_d),
-    .fe_cw_n_d     (fe_cw_n_d)
+    .fe_cw_n_d     (fe_cw_n_d),
+    .replay_q      (replay_q),
+    .fe_replay_f1  (fe_replay_f1),
+    .cm_replay     (cm_replay),
+    .cm_squash     (cm_squash),
+    .armed_q       (armed_q),
+    .keep_named    (keep_named),
+    .ij_fbuf_fire  (ij_fbuf_fire)
 );
