@@ -12,7 +12,7 @@ prove: abc pdr
 cover: smtbmc
 
 [script]
-read_slang --top ldsp_dtcm_env ldsp_secded_enc.v ldsp_secded_dec.v ldsp_sram_1p.v ldsp_macros_bb.v ldsp_dbank.v ldsp_dtcm.v ldsp_dtcm_arb_prop.sv ldsp_request_rule.sv ldsp_dtcm_env.sv
+read_slang --top ldsp_dtcm_env ldsp_fifo.v ldsp_secded_enc.v ldsp_secded_dec.v ldsp_sram_1p.v ldsp_macros_bb.v ldsp_dbank.v ldsp_dtcm.v ldsp_dtcm_arb_prop.sv ldsp_request_rule.sv ldsp_dtcm_env.sv
 prep -top ldsp_dtcm_env
 cutpoint -blackbox
 
@@ -20,6 +20,7 @@ cutpoint -blackbox
 ../rtl/include/ldsp_params.vh
 ../rtl/include/ldsp_secded.vh
 ../rtl/include/ldsp_isa.vh
+../rtl/common/ldsp_fifo.v
 ../rtl/common/ldsp_secded_enc.v
 ../rtl/common/ldsp_secded_dec.v
 ../rtl/common/ldsp_sram_1p.v

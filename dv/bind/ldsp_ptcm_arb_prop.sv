@@ -6,10 +6,11 @@ module ldsp_ptcm_arb_prop (
     input logic        fe_redirect_f1,
     input logic [10:0] fe_line_f1,
     input logic        pt_gnt_f1,
-    input logic        redirect_gnt,
+    input logic        pair_gnt,   // a two-line read, redirect or replay
     input logic [ 1:0] seq_gnt,
     input logic [ 1:0] dma_gnt,
     input logic [ 1:0] rep_gnt,
+    input logic [ 1:0] inj_gnt,
     input logic [ 1:0] scr_gnt,
     input logic [ 1:0] rmw_write,
     input logic [ 1:0] hold,
@@ -22,20 +23,23 @@ module ldsp_ptcm_arb_prop (
 
   localparam int WaitLimit = 16;
 
+  wire [1:0] side_gnt = dma_gnt | rep_gnt | inj_gnt | scr_gnt;
+
   // Rows of a redirect, the even bank taking line + 1 when the line is odd
   wire [9:0] even_row = fe_line_f1[10:1] + {9'd0, fe_line_f1[0]};
   wire [9:0] odd_row = fe_line_f1[10:1];
 
   // Users of each bank, at most one bit set in each
   logic [1:0] single;
-  logic [5:0] users;
+  logic [6:0] users;
 
   always_comb begin
     for (int bank = 0; bank < 2; bank++) begin
       users = {
-        redirect_gnt, seq_gnt[bank], dma_gnt[bank], rep_gnt[bank], scr_gnt[bank], rmw_write[bank]
+        pair_gnt, seq_gnt[bank], dma_gnt[bank], rep_gnt[bank], inj_gnt[bank], scr_gnt[bank],
+        rmw_write[bank]
       };
-      single[bank] = (users & (users - 6'd1)) == 6'd0;
+      single[bank] = (users & (users - 7'd1)) == 7'd0;
     end
   end
 
@@ -55,24 +59,23 @@ module ldsp_ptcm_arb_prop (
   p_bank_busy_only_when_granted :
   assert property (@(posedge clk) disable iff (!rst_n)
     (bank_read | bank_write) ==
-      ({2{redirect_gnt}} | seq_gnt | dma_gnt | rep_gnt | scr_gnt | rmw_write));
+      ({2{pair_gnt}} | seq_gnt | side_gnt | rmw_write));
 
   // WHOLE OR NOTHING
   p_redirect_whole :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !redirect_gnt ||
+    !pair_gnt ||
       (bank_read == 2'b11 && bank_write == 2'b00 && bank_row == {odd_row, even_row}));
 
   p_fetch_grant_requested :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pt_gnt_f1 == (redirect_gnt || seq_gnt != 2'b00) &&
-      (!redirect_gnt || (fe_req_f1 && fe_redirect_f1)) &&
+    pt_gnt_f1 == (pair_gnt || seq_gnt != 2'b00) && (!pair_gnt || (fe_req_f1 && fe_redirect_f1)) &&
       (seq_gnt == 2'b00 || (fe_req_f1 && !fe_redirect_f1)));
 
   // HELD BANK
+  // Only a fetch may read a held bank, and only between the read and the write.
   p_hold_keeps_bank :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (hold & ({2{redirect_gnt}} | seq_gnt | dma_gnt | rep_gnt | scr_gnt)) == 2'b00);
+  assert property (@(posedge clk) disable iff (!rst_n) (hold & side_gnt) == 2'b00);
 
   p_hold_writes_last :
   assert property (@(posedge clk) disable iff (!rst_n) (rmw_write & ~hold) == 2'b00);
@@ -90,10 +93,11 @@ bind ldsp_ptcm ldsp_ptcm_arb_prop u_ptcm_arb_prop (
     .fe_redirect_f1(fe_redirect_f1),
     .fe_line_f1    (fe_line_f1),
     .pt_gnt_f1     (pt_gnt_f1),
-    .redirect_gnt  (redirect_gnt),
+    .pair_gnt      (redirect_gnt),
     .seq_gnt       (seq_gnt),
     .dma_gnt       (dma_gnt),
     .rep_gnt       (rep_gnt),
+    .inj_gnt       (2'b00),
     .scr_gnt       (scr_gnt),
     .rmw_write     (rmw_write),
     .hold          (hold),
