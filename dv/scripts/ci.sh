@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Lint, test, elaborate and run the joined mutants, then print the closing count.
+# Lint, test, elaborate, measure coverage, run the proofs and the joined mutants, then print the
+# closing count and the time of each step.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
@@ -15,6 +16,8 @@ export OPT_FAST=${OPT_FAST:--O1} OPT_SLOW=${OPT_SLOW:--O0}
 rm -rf "$BUILD/results"
 mkdir -p "$BUILD/results"
 res=$BUILD/results/checks.txt
+times=$BUILD/ci_times.txt
+: > "$times"
 
 check() {  # name command...
   local name=$1; shift
@@ -26,10 +29,23 @@ check() {  # name command...
   fi
 }
 
-check lint_verilator make -s lint-verilator
-check lint_slang make -s lint-slang
-check elab make -s elab
-bash dv/scripts/run_suite.sh unit
-bash dv/scripts/run_suite.sh top
-bash dv/scripts/mutants.sh run
+timed() {  # name command...
+  local name=$1 start=$SECONDS
+  shift
+  "$@"
+  echo "$name $((SECONDS - start))s" >> "$times"
+}
+
+timed lint_verilator check lint_verilator make -s lint-verilator
+timed lint_slang check lint_slang make -s lint-slang
+timed elab check elab make -s elab
+timed test_unit bash dv/scripts/run_suite.sh unit
+timed test_top bash dv/scripts/run_suite.sh top
+timed coverage check coverage bash dv/scripts/coverage.sh
+sed -n '/^RTL lines/,/Total:/p' "$BUILD/coverage/report.txt" 2> /dev/null
+grep -E '^(MISS|MET)' "$BUILD/coverage/report.txt" 2> /dev/null
+timed formal bash dv/scripts/formal.sh
+timed mutants bash dv/scripts/mutants.sh run
+echo "step times:"
+sed 's/^/  /' "$times"
 bash dv/scripts/summary.sh
