@@ -415,6 +415,11 @@ module ldsp_cover_dtcm (
     input logic        rep_req,
     input logic [15:0] rep_mask,
     input logic        rep_gnt,
+    input logic [15:0] dfix_win,
+    input logic [15:0] sfix_win,
+    input logic        ij_req,
+    input logic [15:0] ij_mask,
+    input logic        ij_gnt,
     input logic        scr_req,
     input logic [15:0] scr_mask,
     input logic        scr_gnt,
@@ -425,6 +430,7 @@ module ldsp_cover_dtcm (
   wire [15:0] drain = drn_req ? drn_bank : 16'd0;
   wire [15:0] dma = dma_req ? dma_mask : 16'd0;
   wire [15:0] repair = rep_req ? rep_mask : 16'd0;
+  wire [15:0] inject = ij_req ? ij_mask : 16'd0;
   wire [15:0] scrub = scr_req ? scr_mask : 16'd0;
 
   covergroup cg_dtcm_arbiter @(posedge clk iff rst_n);
@@ -434,7 +440,14 @@ module ldsp_cover_dtcm (
     cp_win_dma: coverpoint dma_gnt && !dma_lost {bins hit = {1'b1};}
     cp_win_dma_retry: coverpoint dma_gnt && dma_lost {bins hit = {1'b1};}
     cp_win_repair: coverpoint rep_gnt {bins hit = {1'b1};}
+    cp_win_dma_rewrite: coverpoint dfix_win != 16'd0 {bins hit = {1'b1};}
+    cp_win_scrub_fix: coverpoint sfix_win != 16'd0 {bins hit = {1'b1};}
+    cp_win_inject: coverpoint ij_gnt {bins hit = {1'b1};}
     cp_win_scrub: coverpoint scr_gnt {bins hit = {1'b1};}
+    cp_core_inject: coverpoint (core & inject) != 0 {bins hit = {1'b1};}
+    cp_drain_inject: coverpoint (drain & inject) != 0 {bins hit = {1'b1};}
+    cp_dma_inject: coverpoint (dma & inject) != 0 {bins hit = {1'b1};}
+    cp_inject_hold: coverpoint (inject & hold) != 0 {bins hit = {1'b1};}
     cp_core_drain: coverpoint (core & drain) != 0 {bins hit = {1'b1};}
     cp_core_dma: coverpoint (core & dma) != 0 {bins hit = {1'b1};}
     cp_core_repair: coverpoint (core & repair) != 0 {bins hit = {1'b1};}
@@ -470,6 +483,8 @@ module ldsp_cover_ptcm (
     input logic       dma_old,
     input logic [1:0] rep_hit,
     input logic [1:0] rep_gnt,
+    input logic [1:0] inj_hit,
+    input logic [1:0] inj_gnt,
     input logic [1:0] scr_hit,
     input logic [1:0] scr_gnt,
     input logic [1:0] rmw_write,
@@ -485,7 +500,12 @@ module ldsp_cover_ptcm (
     cp_win_dma_aged: coverpoint dma_gnt != 2'b00 && dma_aged {bins hit = {1'b1};}
     cp_win_dma_old: coverpoint dma_gnt != 2'b00 && dma_old {bins hit = {1'b1};}
     cp_win_repair: coverpoint rep_gnt != 2'b00 {bins hit = {1'b1};}
+    cp_win_inject: coverpoint inj_gnt != 2'b00 {bins hit = {1'b1};}
     cp_win_scrub: coverpoint scr_gnt != 2'b00 {bins hit = {1'b1};}
+    cp_redirect_inject: coverpoint (redirect & inj_hit) != 0 {bins hit = {1'b1};}
+    cp_sequential_inject: coverpoint (seq_hit & inj_hit) != 0 {bins hit = {1'b1};}
+    cp_dma_inject: coverpoint (dma_hit & inj_hit) != 0 {bins hit = {1'b1};}
+    cp_inject_hold: coverpoint (inj_hit & hold) != 0 {bins hit = {1'b1};}
     cp_rmw_write: coverpoint rmw_write != 2'b00 {bins hit = {1'b1};}
     cp_redirect_dma: coverpoint (redirect & dma_hit) != 0 {bins hit = {1'b1};}
     cp_redirect_repair: coverpoint (redirect & rep_hit) != 0 {bins hit = {1'b1};}
@@ -581,7 +601,7 @@ bind ldsp_core ldsp_cover u_cover (
     .rvalid          (s_axi_rvalid),
     .rready          (s_axi_rready),
     .rresp           (s_axi_rresp),
-    .dt_poison_ev    (dt_poison_ev),
+    .dt_poison_ev    (|dt_poison_ev),
     .pt_poison_ev    (u_ptcm.pt_poison_ev),
     .axi_err_valid   (axi_err_valid),
     .axi_err_ue      (axi_err_ue),
@@ -665,10 +685,15 @@ bind ldsp_dtcm ldsp_cover_dtcm u_cover_dtcm (
     .dma_lost  (dma_lost_q),
     .dma_mask  (dma_mask),
     .dma_gnt   (dt_dma_gnt),
-    .rep_req   (rep_req),
+    .rep_req   (rp_dt_req),
     .rep_mask  (rep_mask),
-    .rep_gnt   (dt_rep_gnt),
-    .scr_req   (scr_req),
+    .rep_gnt   (dt_rp_gnt),
+    .dfix_win  (dfix_win),
+    .sfix_win  (sfix_win),
+    .ij_req    (ij_dt_req),
+    .ij_mask   (ij_mask),
+    .ij_gnt    (dt_ij_gnt),
+    .scr_req   (scr_dt_req),
     .scr_mask  (scr_mask),
     .scr_gnt   (dt_scr_gnt),
     .hold      (rmw_hold)
@@ -677,8 +702,8 @@ bind ldsp_dtcm ldsp_cover_dtcm u_cover_dtcm (
 bind ldsp_ptcm ldsp_cover_ptcm u_cover_ptcm (
     .clk         (clk),
     .rst_n       (rst_n),
-    .redirect_req(redirect_req),
-    .redirect_gnt(redirect_gnt),
+    .redirect_req(pair_req),
+    .redirect_gnt(pair_gnt),
     .seq_hit     (seq_hit),
     .seq_gnt     (seq_gnt),
     .dma_hit     (dma_hit),
@@ -687,6 +712,8 @@ bind ldsp_ptcm ldsp_cover_ptcm u_cover_ptcm (
     .dma_old     (dma_old),
     .rep_hit     (rep_hit),
     .rep_gnt     (rep_gnt),
+    .inj_hit     (inj_hit),
+    .inj_gnt     (inj_gnt),
     .scr_hit     (scr_hit),
     .scr_gnt     (scr_gnt),
     .rmw_write   (rmw_write),

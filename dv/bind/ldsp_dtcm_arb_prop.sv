@@ -112,8 +112,8 @@ bind ldsp_dtcm ldsp_dtcm_arb_prop u_dtcm_arb_prop (
     .axi_dt_wstrb   (axi_dt_wstrb),
     .dma_mask       (dma_mask),
     .dt_dma_gnt     (dt_dma_gnt),
-    .fix_owned      (dt_rep_gnt ? rep_mask : 16'd0),
-    .ij_owned       (16'd0),
+    .fix_owned      (rep_here | dfix_win | sfix_win),
+    .ij_owned       (dt_ij_gnt ? ij_mask : 16'd0),
     .scr_owned      (dt_scr_gnt ? scr_mask : 16'd0),
     .rmw_hold       (rmw_hold),
     .rmw_write      ({

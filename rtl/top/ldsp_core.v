@@ -128,14 +128,14 @@ module ldsp_core #(
   // ISSUE
   wire          iss_stall_r;
   wire          iss_issue_r;
+  wire          iss_v_e1;
+  wire          iss_v_e2;
   wire          iss_v_e3;
   wire          iss_v_c;
   wire [   2:0] iss_tag_e3;
   wire [   2:0] iss_tag_c;
   // Only the E3 and C tags have users outside issue.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire          iss_v_e1;
-  wire          iss_v_e2;
   wire [   2:0] iss_tag_e1;
   wire [   2:0] iss_tag_e2;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -291,9 +291,9 @@ module ldsp_core #(
   wire          ls_sb_err_ue;
   wire [   6:0] ls_sb_err_syn;
   wire [   2:0] ls_sb_err_idx;
-  wire          dt_poison_ev;
-  wire [  15:0] dt_poison_addr;
-  wire [   6:0] dt_poison_syn;
+  wire [   1:0] dt_poison_ev;
+  wire [  31:0] dt_poison_addr;
+  wire [  13:0] dt_poison_syn;
 
   // DMA
   wire          axi_pt_req;
@@ -350,10 +350,39 @@ module ldsp_core #(
   wire [   7:0] cm_ev_syn;
   wire [  14:0] cm_ev_pc;
   wire          cm_ev_trap;
-  wire          cm_rev_valid;
-  wire          cm_rev_ue;
-  wire [   7:0] cm_rev_syn;
+  wire [   1:0] cm_rev_valid;
+  wire [   1:0] cm_rev_ue;
+  wire [  15:0] cm_rev_syn;
   wire          cm_fatal_ev;
+  wire          cm_replay;
+  wire [   3:0] cm_rep_array;
+  // The locations in use fit the low half.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [  31:0] cm_rep_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Fetch and the scrubber use the hold. Neither is built to take it yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire          cm_replay_hold;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // REPAIR
+  wire          rp_srf_req;
+  wire [   4:0] rp_srf_idx;
+  wire          rp_vrf_req;
+  wire [   6:0] rp_vrf_idx;
+  wire          rp_acc_req;
+  wire [   5:0] rp_acc_idx;
+  // The TCM banks do not serve the re-reading repair yet, so its requests go
+  // nowhere and are never granted.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire          rp_dt_req;
+  wire [   3:0] rp_dt_bank;
+  wire [   9:0] rp_dt_row;
+  wire          rp_pt_req;
+  wire [  11:0] rp_pt_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire          dt_rp_gnt;
+  wire          pt_rp_gnt;
 
   // ERROR CONTROL AND APB
   wire          axi_err_valid;
@@ -388,6 +417,7 @@ module ldsp_core #(
   wire          cm_trc_trap;
   wire          cm_trc_irq;
   wire          cm_trc_refetch;
+  wire          cm_trc_replay;
   wire [  31:0] cm_trc_cause;
   wire [  14:0] cm_trc_pc;
   wire [  14:0] cm_trc_next_pc;
@@ -408,30 +438,76 @@ module ldsp_core #(
   wire          cm_trc_fatal;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // SCRUBBER AND INJECTION
+  wire          apb_scr_ctrl_we;
+  wire          apb_scr_pass_we;
+  wire          apb_inj_array_we;
+  wire          apb_inj_index_we;
+  wire          apb_inj_mask0_we;
+  wire          apb_inj_mask1_we;
+  wire          apb_inj_arm_we;
+  wire [  31:0] scr_ctrl;
+  wire [  31:0] scr_stat;
+  wire [  31:0] scr_pass;
+  wire          scr_dt_req;
+  wire [   3:0] scr_dt_bank;
+  wire [   9:0] scr_dt_row;
+  wire          scr_pt_req;
+  wire [  11:0] scr_pt_addr;
+  wire          ij_armed;
+  wire [   3:0] ij_array;
+  wire [  15:0] ij_index;
+  wire [  71:0] ij_mask;
+  wire          ij_par_fire;
+  wire [   1:0] scr_ev_valid;
+  wire [   1:0] scr_ev_ue;
+  wire [  31:0] scr_ev_addr;
+  wire [  15:0] scr_ev_syn;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire          ij_done;  // testbench view of each injection
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire          ij_srf_fire;
+  wire          ij_vrf_fire;
+  wire          ij_acc_fire;
+  wire          ij_ctrl_fire;
+  wire          ij_sb_fire;
+  wire          ij_fbuf_fire;
+  wire          ij_dt_req;
+  wire [   3:0] ij_dt_bank;
+  wire [   9:0] ij_dt_row;
+  wire [  38:0] ij_dt_mask;
+  wire          ij_pt_req;
+  wire [  11:0] ij_pt_addr;
+  wire [  71:0] ij_pt_mask;
+  wire          dt_scr_rsp;
+  wire          dt_scr_ce;
+  wire          dt_scr_ue;
+  wire [   6:0] dt_scr_syn;
+  wire          dt_ij_gnt;
+  wire          pt_ij_gnt;
+
   // PROGRAM TCM AND FETCH
   wire          pt_poison_ev;
   wire [  14:0] pt_poison_addr;
   wire [   7:0] pt_poison_syn;
-
-  // Repair and scrubber requesters are not built, so their ports are idle.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire          pt_rep_gnt;
+  wire          fe_replay_f1;
   wire          pt_scr_gnt;
   wire          pt_scr_rsp;
   wire          pt_scr_ce;
   wire          pt_scr_ue;
   wire [   7:0] pt_scr_syn;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   ldsp_ptcm u_ptcm (
       .clk           (clk),
       .rst_n         (rst_n),
       .fe_req_f1     (fe_req_f1),
       .fe_redirect_f1(fe_redirect_f1),
+      .fe_replay_f1  (fe_replay_f1),
       .fe_line_f1    (fe_line_f1),
       .pt_gnt_f1     (pt_gnt_f1),
       .pt_line0_f2   (pt_line0_f2),
       .pt_line1_f2   (pt_line1_f2),
+      .cm_replay     (cm_replay),
       .axi_pt_req    (axi_pt_req),
       .axi_pt_we     (axi_pt_we),
       .axi_pt_addr   (axi_pt_addr),
@@ -446,12 +522,15 @@ module ldsp_core #(
       .pt_poison_ev  (pt_poison_ev),
       .pt_poison_addr(pt_poison_addr),
       .pt_poison_syn (pt_poison_syn),
-      .rep_pt_req    (1'b0),
-      .rep_pt_addr   (12'd0),
-      .rep_pt_code   (72'd0),
-      .pt_rep_gnt    (pt_rep_gnt),
-      .scr_pt_req    (1'b0),
-      .scr_pt_addr   (12'd0),
+      .rp_pt_req     (rp_pt_req),
+      .rp_pt_addr    (rp_pt_addr),
+      .pt_rp_gnt     (pt_rp_gnt),
+      .ij_pt_req     (ij_pt_req),
+      .ij_pt_addr    (ij_pt_addr),
+      .ij_pt_mask    (ij_pt_mask),
+      .pt_ij_gnt     (pt_ij_gnt),
+      .scr_pt_req    (scr_pt_req),
+      .scr_pt_addr   (scr_pt_addr),
       .pt_scr_gnt    (pt_scr_gnt),
       .pt_scr_rsp    (pt_scr_rsp),
       .pt_scr_ce     (pt_scr_ce),
@@ -464,6 +543,7 @@ module ldsp_core #(
       .rst_n         (rst_n),
       .fe_req_f1     (fe_req_f1),
       .fe_redirect_f1(fe_redirect_f1),
+      .fe_replay_f1  (fe_replay_f1),
       .fe_line_f1    (fe_line_f1),
       .pt_gnt_f1     (pt_gnt_f1),
       .pt_line0_f2   (pt_line0_f2),
@@ -497,7 +577,13 @@ module ldsp_core #(
       .cm_ls1        (cm_ls1),
       .cm_le1        (cm_le1),
       .cm_lc1        (cm_lc1),
-      .cm_fetch_en   (cm_fetch_en)
+      .cm_fetch_en   (cm_fetch_en),
+      .cm_replay     (cm_replay),
+      .cm_rep_array  (cm_rep_array),
+      .cm_rep_addr   (cm_rep_addr),
+      .ij_fbuf_fire  (ij_fbuf_fire),
+      .ij_index      (ij_index),
+      .ij_mask       (ij_mask)
   );
 
   // DECODE AND ISSUE
@@ -553,7 +639,9 @@ module ldsp_core #(
       .dec_vwr_en_r   (dec_vwr_en_r),
       .dec_acc_rd_en_r(dec_acc_rd_en_r),
       .dec_acc_wr_en_r(dec_acc_wr_en_r),
-      .dec_acc_idx_r  (dec_acc_idx_r)
+      .dec_acc_idx_r  (dec_acc_idx_r),
+      .ij_par_fire    (ij_par_fire),
+      .ij_index       (ij_index[5:0])
   );
 
   ldsp_issue u_issue (
@@ -676,7 +764,9 @@ module ldsp_core #(
       .iss_verr_gran_c(iss_verr_gran_c),
       .iss_verr_syn_c (iss_verr_syn_c),
       .iss_verr_slot_c(iss_verr_slot_c),
-      .iss_par_err_c  (iss_par_err_c)
+      .iss_par_err_c  (iss_par_err_c),
+      .ij_par_fire    (ij_par_fire),
+      .ij_index       (ij_index[5:0])
   );
 
   // REGISTER FILE WRITES
@@ -699,43 +789,58 @@ module ldsp_core #(
   assign vrf_wdata[511:256] = load_on_port1 ? ls_vld_data_c : vm_vrd_data_c;
 
   ldsp_srf u_srf (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .srf_raddr(srf_raddr),
-      .srf_rdata(srf_rdata),
-      .srf_rce  (srf_rce),
-      .srf_rue  (srf_rue),
-      .srf_rsyn (srf_rsyn),
-      .srf_we   (srf_we),
-      .srf_waddr(srf_waddr),
-      .srf_wdata(srf_wdata)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .srf_raddr (srf_raddr),
+      .srf_rdata (srf_rdata),
+      .srf_rce   (srf_rce),
+      .srf_rue   (srf_rue),
+      .srf_rsyn  (srf_rsyn),
+      .srf_we    (srf_we),
+      .srf_waddr (srf_waddr),
+      .srf_wdata (srf_wdata),
+      .rp_srf_req(rp_srf_req),
+      .rp_srf_idx(rp_srf_idx),
+      .ij_fire   (ij_srf_fire),
+      .ij_index  (ij_index),
+      .ij_mask   (ij_mask[38:0])
   );
 
   ldsp_vrf u_vrf (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .vrf_raddr(vrf_raddr),
-      .vrf_rdata(vrf_rdata),
-      .vrf_rce  (vrf_rce),
-      .vrf_rue  (vrf_rue),
-      .vrf_rsyn (vrf_rsyn),
-      .vrf_we   (vrf_we),
-      .vrf_waddr(vrf_waddr),
-      .vrf_wdata(vrf_wdata)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .vrf_raddr (vrf_raddr),
+      .vrf_rdata (vrf_rdata),
+      .vrf_rce   (vrf_rce),
+      .vrf_rue   (vrf_rue),
+      .vrf_rsyn  (vrf_rsyn),
+      .vrf_we    (vrf_we),
+      .vrf_waddr (vrf_waddr),
+      .vrf_wdata (vrf_wdata),
+      .rp_vrf_req(rp_vrf_req),
+      .rp_vrf_idx(rp_vrf_idx),
+      .ij_fire   (ij_vrf_fire),
+      .ij_index  (ij_index),
+      .ij_mask   (ij_mask[38:0])
   );
 
   // The MAC qualifies its accumulator write with the commit itself.
   ldsp_acc u_acc (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .acc_raddr(vm_acc_raddr_e2),
-      .acc_rdata(acc_rdata),
-      .acc_rce  (acc_rce),
-      .acc_rue  (acc_rue),
-      .acc_rsyn (acc_rsyn),
-      .acc_we   (vm_acc_we_c),
-      .acc_waddr(vm_acc_idx_c),
-      .acc_wdata(vm_acc_data_c)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .acc_raddr (vm_acc_raddr_e2),
+      .acc_rdata (acc_rdata),
+      .acc_rce   (acc_rce),
+      .acc_rue   (acc_rue),
+      .acc_rsyn  (acc_rsyn),
+      .acc_we    (vm_acc_we_c),
+      .acc_waddr (vm_acc_idx_c),
+      .acc_wdata (vm_acc_data_c),
+      .rp_acc_req(rp_acc_req),
+      .rp_acc_idx(rp_acc_idx),
+      .ij_fire   (ij_acc_fire),
+      .ij_index  (ij_index),
+      .ij_mask   (ij_mask[46:0])
   );
 
   // EXECUTION UNITS
@@ -783,7 +888,9 @@ module ldsp_core #(
       .sc_loop_cnt_c  (sc_loop_cnt_c),
       .sc_taken_c     (sc_taken_c),
       .sc_target_c    (sc_target_c),
-      .sc_par_err_c   (sc_par_err_c)
+      .sc_par_err_c   (sc_par_err_c),
+      .ij_par_fire    (ij_par_fire),
+      .ij_index       (ij_index[5:0])
   );
 
   ldsp_vmac u_vmac (
@@ -816,7 +923,9 @@ module ldsp_core #(
       .vm_aerr_lane_c (vm_aerr_lane_c),
       .vm_aerr_syn_c  (vm_aerr_syn_c),
       .vm_busy_e1     (vm_busy_e1),
-      .vm_par_err_c   (vm_par_err_c)
+      .vm_par_err_c   (vm_par_err_c),
+      .ij_par_fire    (ij_par_fire),
+      .ij_index       (ij_index[5:0])
   );
 
   ldsp_valu u_valu (
@@ -841,7 +950,9 @@ module ldsp_core #(
       .va_sres_we_c   (va_sres_we_c),
       .va_sres_idx_c  (va_sres_idx_c),
       .va_sres_data_c (va_sres_data_c),
-      .va_par_err_c   (va_par_err_c)
+      .va_par_err_c   (va_par_err_c),
+      .ij_par_fire    (ij_par_fire),
+      .ij_index       (ij_index[5:0])
   );
 
   ldsp_lsu u_lsu (
@@ -899,18 +1010,18 @@ module ldsp_core #(
       .ls_drn_part    (ls_drn_part),
       .ls_drn_bmask   (ls_drn_bmask),
       .dt_drn_gnt     (dt_drn_gnt),
+      .ij_sb_fire     (ij_sb_fire),
+      .ij_index       (ij_index),
+      .ij_mask        (ij_mask[38:0]),
       .ls_sb_err_ev   (ls_sb_err_ev),
       .ls_sb_err_ue   (ls_sb_err_ue),
       .ls_sb_err_syn  (ls_sb_err_syn),
-      .ls_sb_err_idx  (ls_sb_err_idx)
+      .ls_sb_err_idx  (ls_sb_err_idx),
+      .ij_par_fire    (ij_par_fire)
   );
 
   // DATA TCM
-  // Idle repair and scrubber ports, as on the program TCM.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire dt_rep_gnt;
   wire dt_scr_gnt;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   ldsp_dtcm u_dtcm (
       .clk            (clk),
@@ -942,15 +1053,46 @@ module ldsp_core #(
       .dt_dma_ce      (dt_dma_ce),
       .dt_dma_ue      (dt_dma_ue),
       .dt_dma_syn     (dt_dma_syn),
-      .rep_req        (1'b0),
-      .rep_bank       (4'd0),
-      .rep_row        (10'd0),
-      .rep_code       (39'd0),
-      .dt_rep_gnt     (dt_rep_gnt),
-      .scr_req        (1'b0),
-      .scr_bank       (4'd0),
-      .scr_row        (10'd0),
-      .dt_scr_gnt     (dt_scr_gnt)
+      .rp_dt_req      (rp_dt_req),
+      .rp_dt_bank     (rp_dt_bank),
+      .rp_dt_row      (rp_dt_row),
+      .dt_rp_gnt      (dt_rp_gnt),
+      .ij_dt_req      (ij_dt_req),
+      .ij_dt_bank     (ij_dt_bank),
+      .ij_dt_row      (ij_dt_row),
+      .ij_dt_mask     (ij_dt_mask),
+      .dt_ij_gnt      (dt_ij_gnt),
+      .scr_dt_req     (scr_dt_req),
+      .scr_dt_bank    (scr_dt_bank),
+      .scr_dt_row     (scr_dt_row),
+      .dt_scr_gnt     (dt_scr_gnt),
+      .dt_scr_rsp     (dt_scr_rsp),
+      .dt_scr_ce      (dt_scr_ce),
+      .dt_scr_ue      (dt_scr_ue),
+      .dt_scr_syn     (dt_scr_syn)
+  );
+
+  // REPAIR SEQUENCER
+
+  ldsp_repair u_repair (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cm_replay   (cm_replay),
+      .cm_rep_array(cm_rep_array),
+      .cm_rep_addr (cm_rep_addr[15:0]),
+      .rp_srf_req  (rp_srf_req),
+      .rp_srf_idx  (rp_srf_idx),
+      .rp_vrf_req  (rp_vrf_req),
+      .rp_vrf_idx  (rp_vrf_idx),
+      .rp_acc_req  (rp_acc_req),
+      .rp_acc_idx  (rp_acc_idx),
+      .rp_dt_req   (rp_dt_req),
+      .rp_dt_bank  (rp_dt_bank),
+      .rp_dt_row   (rp_dt_row),
+      .dt_rp_gnt   (dt_rp_gnt),
+      .rp_pt_req   (rp_pt_req),
+      .rp_pt_addr  (rp_pt_addr),
+      .pt_rp_gnt   (pt_rp_gnt)
   );
 
   // COMMIT
@@ -1047,6 +1189,9 @@ module ldsp_core #(
       .ec_trec_addr   (ec_trec_addr),
       .ec_trec_pc     (ec_trec_pc),
       .ec_cycles      (ec_cycles),
+      .ij_ctrl_fire   (ij_ctrl_fire),
+      .ij_index       (ij_index),
+      .ij_mask        (ij_mask[38:0]),
       .cm_commit_c    (cm_commit_c),
       .cm_squash      (cm_squash),
       .cm_restart_pc  (cm_restart_pc),
@@ -1081,11 +1226,16 @@ module ldsp_core #(
       .cm_rev_ue      (cm_rev_ue),
       .cm_rev_syn     (cm_rev_syn),
       .cm_fatal_ev    (cm_fatal_ev),
+      .cm_replay      (cm_replay),
+      .cm_rep_array   (cm_rep_array),
+      .cm_rep_addr    (cm_rep_addr),
+      .cm_replay_hold (cm_replay_hold),
       .cm_trc_v       (cm_trc_v),
       .cm_trc_commit  (cm_trc_commit),
       .cm_trc_trap    (cm_trc_trap),
       .cm_trc_irq     (cm_trc_irq),
       .cm_trc_refetch (cm_trc_refetch),
+      .cm_trc_replay  (cm_trc_replay),
       .cm_trc_cause   (cm_trc_cause),
       .cm_trc_pc      (cm_trc_pc),
       .cm_trc_next_pc (cm_trc_next_pc),
@@ -1123,6 +1273,7 @@ module ldsp_core #(
       .cm_rev_ue     (cm_rev_ue),
       .cm_rev_syn    (cm_rev_syn),
       .cm_fatal_ev   (cm_fatal_ev),
+      .cm_replay     (cm_replay),
       .axi_err_valid (axi_err_valid),
       .axi_err_ue    (axi_err_ue),
       .axi_err_array (axi_err_array),
@@ -1138,6 +1289,10 @@ module ldsp_core #(
       .ls_sb_err_ue  (ls_sb_err_ue),
       .ls_sb_err_syn (ls_sb_err_syn),
       .ls_sb_err_idx (ls_sb_err_idx),
+      .scr_ev_valid  (scr_ev_valid),
+      .scr_ev_ue     (scr_ev_ue),
+      .scr_ev_addr   (scr_ev_addr),
+      .scr_ev_syn    (scr_ev_syn),
       .cm_halted     (cm_halted),
       .cm_commit_c   (cm_commit_c),
       .vm_busy_e1    (vm_busy_e1),
@@ -1229,39 +1384,122 @@ module ldsp_core #(
   );
 
   ldsp_apb u_apb (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .psel        (psel),
-      .penable     (penable),
-      .pwrite      (pwrite),
-      .paddr       (paddr),
-      .pwdata      (pwdata),
-      .prdata      (prdata),
-      .pready      (pready),
-      .pslverr     (pslverr),
-      .sync_irq    (sync_irq),
-      .cm_pc       (cm_pc),
-      .cm_halted   (cm_halted),
-      .cm_fatal    (cm_fatal),
-      .cm_in_entry (cm_in_entry),
-      .ec_err_irq  (ec_err_irq),
-      .ec_elog_info(ec_elog_info),
-      .ec_elog_addr(ec_elog_addr),
-      .ec_elog_pc  (ec_elog_pc),
-      .ec_trec_info(ec_trec_info),
-      .ec_trec_addr(ec_trec_addr),
-      .ec_trec_pc  (ec_trec_pc),
-      .ec_errcnt   (ec_errcnt),
-      .ec_cycles   (ec_cycles),
-      .ec_bundles  (ec_bundles),
-      .ec_macbusy  (ec_macbusy),
-      .ec_stalls   (ec_stalls),
-      .ec_replays  (ec_replays),
-      .apb_run_req (apb_run_req),
-      .apb_halt_req(apb_halt_req),
-      .apb_boot    (apb_boot),
-      .apb_elog_clr(apb_elog_clr),
-      .apb_cnt_clr (apb_cnt_clr)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .psel            (psel),
+      .penable         (penable),
+      .pwrite          (pwrite),
+      .paddr           (paddr),
+      .pwdata          (pwdata),
+      .prdata          (prdata),
+      .pready          (pready),
+      .pslverr         (pslverr),
+      .sync_irq        (sync_irq),
+      .cm_pc           (cm_pc),
+      .cm_halted       (cm_halted),
+      .cm_fatal        (cm_fatal),
+      .cm_in_entry     (cm_in_entry),
+      .ec_err_irq      (ec_err_irq),
+      .ec_elog_info    (ec_elog_info),
+      .ec_elog_addr    (ec_elog_addr),
+      .ec_elog_pc      (ec_elog_pc),
+      .ec_trec_info    (ec_trec_info),
+      .ec_trec_addr    (ec_trec_addr),
+      .ec_trec_pc      (ec_trec_pc),
+      .ec_errcnt       (ec_errcnt),
+      .ec_cycles       (ec_cycles),
+      .ec_bundles      (ec_bundles),
+      .ec_macbusy      (ec_macbusy),
+      .ec_stalls       (ec_stalls),
+      .ec_replays      (ec_replays),
+      .apb_run_req     (apb_run_req),
+      .apb_halt_req    (apb_halt_req),
+      .apb_boot        (apb_boot),
+      .apb_elog_clr    (apb_elog_clr),
+      .apb_cnt_clr     (apb_cnt_clr),
+      .scr_ctrl        (scr_ctrl),
+      .scr_stat        (scr_stat),
+      .scr_pass        (scr_pass),
+      .ij_armed        (ij_armed),
+      .ij_array        (ij_array),
+      .ij_index        (ij_index),
+      .ij_mask         (ij_mask),
+      .apb_scr_ctrl_we (apb_scr_ctrl_we),
+      .apb_scr_pass_we (apb_scr_pass_we),
+      .apb_inj_array_we(apb_inj_array_we),
+      .apb_inj_index_we(apb_inj_index_we),
+      .apb_inj_mask0_we(apb_inj_mask0_we),
+      .apb_inj_mask1_we(apb_inj_mask1_we),
+      .apb_inj_arm_we  (apb_inj_arm_we)
+  );
+
+  // SCRUBBER
+  ldsp_scrub u_scrub (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .apb_scr_ctrl_we(apb_scr_ctrl_we),
+      .apb_scr_pass_we(apb_scr_pass_we),
+      .apb_wdata      (pwdata),
+      .scr_ctrl       (scr_ctrl),
+      .scr_stat       (scr_stat),
+      .scr_pass       (scr_pass),
+      .scr_dt_req     (scr_dt_req),
+      .scr_dt_bank    (scr_dt_bank),
+      .scr_dt_row     (scr_dt_row),
+      .dt_scr_gnt     (dt_scr_gnt),
+      .dt_scr_rsp     (dt_scr_rsp),
+      .dt_scr_ce      (dt_scr_ce),
+      .dt_scr_ue      (dt_scr_ue),
+      .dt_scr_syn     (dt_scr_syn),
+      .scr_pt_req     (scr_pt_req),
+      .scr_pt_addr    (scr_pt_addr),
+      .pt_scr_gnt     (pt_scr_gnt),
+      .pt_scr_rsp     (pt_scr_rsp),
+      .pt_scr_ce      (pt_scr_ce),
+      .pt_scr_ue      (pt_scr_ue),
+      .pt_scr_syn     (pt_scr_syn),
+      .scr_ev_valid   (scr_ev_valid),
+      .scr_ev_ue      (scr_ev_ue),
+      .scr_ev_addr    (scr_ev_addr),
+      .scr_ev_syn     (scr_ev_syn)
+  );
+
+  // ERROR INJECTION
+  ldsp_inject u_inject (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .apb_inj_array_we(apb_inj_array_we),
+      .apb_inj_index_we(apb_inj_index_we),
+      .apb_inj_mask0_we(apb_inj_mask0_we),
+      .apb_inj_mask1_we(apb_inj_mask1_we),
+      .apb_inj_arm_we  (apb_inj_arm_we),
+      .apb_wdata       (pwdata),
+      .dec_v_r         (dec_v_r),
+      .iss_v_e1        (iss_v_e1),
+      .iss_v_e2        (iss_v_e2),
+      .iss_v_e3        (iss_v_e3),
+      .iss_v_c         (iss_v_c),
+      .ij_armed        (ij_armed),
+      .ij_array        (ij_array),
+      .ij_index        (ij_index),
+      .ij_mask         (ij_mask),
+      .ij_done         (ij_done),
+      .ij_srf_fire     (ij_srf_fire),
+      .ij_vrf_fire     (ij_vrf_fire),
+      .ij_acc_fire     (ij_acc_fire),
+      .ij_ctrl_fire    (ij_ctrl_fire),
+      .ij_sb_fire      (ij_sb_fire),
+      .ij_fbuf_fire    (ij_fbuf_fire),
+      .ij_par_fire     (ij_par_fire),
+      .ij_dt_req       (ij_dt_req),
+      .ij_dt_bank      (ij_dt_bank),
+      .ij_dt_row       (ij_dt_row),
+      .ij_dt_mask      (ij_dt_mask),
+      .dt_ij_gnt       (dt_ij_gnt),
+      .ij_pt_req       (ij_pt_req),
+      .ij_pt_addr      (ij_pt_addr),
+      .ij_pt_mask      (ij_pt_mask),
+      .pt_ij_gnt       (pt_ij_gnt)
   );
 
 endmodule
