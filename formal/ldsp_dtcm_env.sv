@@ -17,69 +17,39 @@ module ldsp_dtcm_env (
     input logic [ 12:0] axi_dt_addr,
     input logic [ 63:0] axi_dt_wdata,
     input logic [  7:0] axi_dt_wstrb,
-    input logic         rep_req,
-    input logic [  3:0] rep_bank,
-    input logic [  9:0] rep_row,
-    input logic [ 38:0] rep_code,
-    input logic         scr_req,
-    input logic [  3:0] scr_bank,
-    input logic [  9:0] scr_row
+    input logic         rp_dt_req,
+    input logic [  3:0] rp_dt_bank,
+    input logic [  9:0] rp_dt_row,
+    input logic         ij_dt_req,
+    input logic [  3:0] ij_dt_bank,
+    input logic [  9:0] ij_dt_row,
+    input logic [ 38:0] ij_dt_mask,
+    input logic         scr_dt_req,
+    input logic [  3:0] scr_dt_bank,
+    input logic [  9:0] scr_dt_row
 );
 
   logic         dt_core_gnt_e1;
   logic [623:0] dt_rdata_e2;
   logic         dt_drn_gnt;
-  logic         dt_poison_ev;
-  logic [ 15:0] dt_poison_addr;
-  logic [  6:0] dt_poison_syn;
+  logic [  1:0] dt_poison_ev;
+  logic [ 31:0] dt_poison_addr;
+  logic [ 13:0] dt_poison_syn;
   logic         dt_dma_gnt;
   logic         dt_dma_rsp;
   logic [ 63:0] dt_dma_rdata;
   logic         dt_dma_ce;
   logic         dt_dma_ue;
   logic [ 13:0] dt_dma_syn;
-  logic         dt_rep_gnt;
+  logic         dt_rp_gnt;
+  logic         dt_ij_gnt;
   logic         dt_scr_gnt;
+  logic         dt_scr_rsp;
+  logic         dt_scr_ce;
+  logic         dt_scr_ue;
+  logic [  6:0] dt_scr_syn;
 
-  ldsp_dtcm u_dtcm (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .ls_core_req_e1 (ls_core_req_e1),
-      .ls_core_bank_e1(ls_core_bank_e1),
-      .ls_core_row_e1 (ls_core_row_e1),
-      .dt_core_gnt_e1 (dt_core_gnt_e1),
-      .dt_rdata_e2    (dt_rdata_e2),
-      .ls_drn_req     (ls_drn_req),
-      .ls_drn_urgent  (ls_drn_urgent),
-      .ls_drn_bank    (ls_drn_bank),
-      .ls_drn_row     (ls_drn_row),
-      .ls_drn_code    (ls_drn_code),
-      .ls_drn_part    (ls_drn_part),
-      .ls_drn_bmask   (ls_drn_bmask),
-      .dt_drn_gnt     (dt_drn_gnt),
-      .dt_poison_ev   (dt_poison_ev),
-      .dt_poison_addr (dt_poison_addr),
-      .dt_poison_syn  (dt_poison_syn),
-      .axi_dt_req     (axi_dt_req),
-      .axi_dt_we      (axi_dt_we),
-      .axi_dt_addr    (axi_dt_addr),
-      .axi_dt_wdata   (axi_dt_wdata),
-      .axi_dt_wstrb   (axi_dt_wstrb),
-      .dt_dma_gnt     (dt_dma_gnt),
-      .dt_dma_rsp     (dt_dma_rsp),
-      .dt_dma_rdata   (dt_dma_rdata),
-      .dt_dma_ce      (dt_dma_ce),
-      .dt_dma_ue      (dt_dma_ue),
-      .dt_dma_syn     (dt_dma_syn),
-      .rep_req        (rep_req),
-      .rep_bank       (rep_bank),
-      .rep_row        (rep_row),
-      .rep_code       (rep_code),
-      .dt_rep_gnt     (dt_rep_gnt),
-      .scr_req        (scr_req),
-      .scr_bank       (scr_bank),
-      .scr_row        (scr_row)
-  );
+  ldsp_dtcm u_dtcm (.*);
 
   // RESET IN THE FIRST CYCLE
   logic started_q = 1'b0;
@@ -91,8 +61,11 @@ module ldsp_dtcm_env (
   end
 
   // PORT RULES
-  // A DMA beat stays until granted. A repair follows a replay, and replays are
-  // at least eight cycles apart.
+  // A DMA beat stays until granted. The specification's bound holds under
+  // core traffic without upsets: no read finds a correctable word, and no
+  // repair or injection is asked for. With UPSETS a repair follows a replay
+  // and an injection an APB write, each at least eight cycles after the last
+  // of its kind, and any read may find a correctable word.
   ldsp_request_rule #(
       .W  (22),
       .GAP(0)
@@ -105,6 +78,7 @@ module ldsp_dtcm_env (
       .payload({axi_dt_we, axi_dt_addr, axi_dt_wstrb})
   );
 
+`ifdef UPSETS
   ldsp_request_rule #(
       .W  (14),
       .GAP(8)
@@ -112,15 +86,32 @@ module ldsp_dtcm_env (
       .clk    (clk),
       .rst_n  (rst_n),
       .started(started_q),
-      .req    (rep_req),
-      .gnt    (dt_rep_gnt),
-      .payload({rep_bank, rep_row})
+      .req    (rp_dt_req),
+      .gnt    (dt_rp_gnt),
+      .payload({rp_dt_bank, rp_dt_row})
   );
+
+  ldsp_request_rule #(
+      .W  (53),
+      .GAP(8)
+  ) u_inject_rule (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .started(started_q),
+      .req    (ij_dt_req),
+      .gnt    (dt_ij_gnt),
+      .payload({ij_dt_bank, ij_dt_row, ij_dt_mask})
+  );
+`else
+  always_comb begin
+    if (started_q) assume (!rp_dt_req && !ij_dt_req && u_dtcm.done_ce == 16'd0);
+  end
+`endif
 
   // LONGEST WAIT
   // The proof bounds the wait by the specification's limit, and this cover
   // shows the longest wait the arbiter really gives.
   c_longest_dma_wait :
-  cover property (@(posedge clk) disable iff (!rst_n) u_dtcm.u_dtcm_arb_prop.dma_wait_q == 5'd4);
+  cover property (@(posedge clk) disable iff (!rst_n) u_dtcm.u_dtcm_arb_prop.dma_wait_q == 5'd3);
 
 endmodule

@@ -1,18 +1,22 @@
 [tasks]
 prove
 cover
+upsets
 
 [options]
 prove: mode prove
+upsets: mode prove
 cover: mode cover
 cover: depth 12
 
 [engines]
 prove: abc pdr
+upsets: abc pdr
 cover: smtbmc
 
 [script]
-read_slang --top ldsp_ptcm_env ldsp_fifo.v ldsp_secded_enc.v ldsp_secded_dec.v ldsp_sram_1p.v ldsp_macros_bb.v ldsp_ptcm.v ldsp_ptcm_arb_prop.sv ldsp_request_rule.sv ldsp_ptcm_env.sv
+~upsets: read_slang --top ldsp_ptcm_env ldsp_fifo.v ldsp_secded_enc.v ldsp_secded_dec.v ldsp_sram_1p.v ldsp_macros_bb.v ldsp_ptcm.v ldsp_ptcm_arb_prop.sv ldsp_request_rule.sv ldsp_ptcm_env.sv
+upsets: read_slang -D UPSETS --top ldsp_ptcm_env ldsp_fifo.v ldsp_secded_enc.v ldsp_secded_dec.v ldsp_sram_1p.v ldsp_macros_bb.v ldsp_ptcm.v ldsp_ptcm_arb_prop.sv ldsp_request_rule.sv ldsp_ptcm_env.sv
 prep -top ldsp_ptcm_env
 cutpoint -blackbox
 

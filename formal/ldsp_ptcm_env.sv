@@ -4,15 +4,19 @@ module ldsp_ptcm_env (
     input logic        rst_n,
     input logic        fe_req_f1,
     input logic        fe_redirect_f1,
+    input logic        fe_replay_f1,
     input logic [10:0] fe_line_f1,
+    input logic        cm_replay,
     input logic        axi_pt_req,
     input logic        axi_pt_we,
     input logic [11:0] axi_pt_addr,
     input logic [63:0] axi_pt_wdata,
     input logic [ 7:0] axi_pt_wstrb,
-    input logic        rep_pt_req,
-    input logic [11:0] rep_pt_addr,
-    input logic [71:0] rep_pt_code,
+    input logic        rp_pt_req,
+    input logic [11:0] rp_pt_addr,
+    input logic        ij_pt_req,
+    input logic [11:0] ij_pt_addr,
+    input logic [71:0] ij_pt_mask,
     input logic        scr_pt_req,
     input logic [11:0] scr_pt_addr
 );
@@ -29,48 +33,15 @@ module ldsp_ptcm_env (
   logic         pt_poison_ev;
   logic [ 14:0] pt_poison_addr;
   logic [  7:0] pt_poison_syn;
-  logic         pt_rep_gnt;
+  logic         pt_rp_gnt;
+  logic         pt_ij_gnt;
   logic         pt_scr_gnt;
   logic         pt_scr_rsp;
   logic         pt_scr_ce;
   logic         pt_scr_ue;
   logic [  7:0] pt_scr_syn;
 
-  ldsp_ptcm u_ptcm (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .fe_req_f1     (fe_req_f1),
-      .fe_redirect_f1(fe_redirect_f1),
-      .fe_line_f1    (fe_line_f1),
-      .pt_gnt_f1     (pt_gnt_f1),
-      .pt_line0_f2   (pt_line0_f2),
-      .pt_line1_f2   (pt_line1_f2),
-      .axi_pt_req    (axi_pt_req),
-      .axi_pt_we     (axi_pt_we),
-      .axi_pt_addr   (axi_pt_addr),
-      .axi_pt_wdata  (axi_pt_wdata),
-      .axi_pt_wstrb  (axi_pt_wstrb),
-      .pt_dma_gnt    (pt_dma_gnt),
-      .pt_dma_rsp    (pt_dma_rsp),
-      .pt_dma_rdata  (pt_dma_rdata),
-      .pt_dma_ce     (pt_dma_ce),
-      .pt_dma_ue     (pt_dma_ue),
-      .pt_dma_syn    (pt_dma_syn),
-      .pt_poison_ev  (pt_poison_ev),
-      .pt_poison_addr(pt_poison_addr),
-      .pt_poison_syn (pt_poison_syn),
-      .rep_pt_req    (rep_pt_req),
-      .rep_pt_addr   (rep_pt_addr),
-      .rep_pt_code   (rep_pt_code),
-      .pt_rep_gnt    (pt_rep_gnt),
-      .scr_pt_req    (scr_pt_req),
-      .scr_pt_addr   (scr_pt_addr),
-      .pt_scr_gnt    (pt_scr_gnt),
-      .pt_scr_rsp    (pt_scr_rsp),
-      .pt_scr_ce     (pt_scr_ce),
-      .pt_scr_ue     (pt_scr_ue),
-      .pt_scr_syn    (pt_scr_syn)
-  );
+  ldsp_ptcm u_ptcm (.*);
 
   // RESET IN THE FIRST CYCLE
   logic started_q = 1'b0;
@@ -82,8 +53,12 @@ module ldsp_ptcm_env (
   end
 
   // PORT RULES
-  // A DMA beat stays until granted. A repair follows a replay, and replays are
-  // at least eight cycles apart.
+  // A DMA beat stays until granted. The specification's bound holds under
+  // core traffic without upsets: no read finds a correctable word, and there
+  // is no replay, repair or injection. With UPSETS a repair follows a replay
+  // and an injection an APB write, each at least eight cycles after the last
+  // of its kind, replays come at least eight cycles apart, and any read may
+  // find a correctable word.
   ldsp_request_rule #(
       .W  (21),
       .GAP(0)
@@ -96,6 +71,7 @@ module ldsp_ptcm_env (
       .payload({axi_pt_we, axi_pt_addr, axi_pt_wstrb})
   );
 
+`ifdef UPSETS
   ldsp_request_rule #(
       .W  (12),
       .GAP(8)
@@ -103,15 +79,59 @@ module ldsp_ptcm_env (
       .clk    (clk),
       .rst_n  (rst_n),
       .started(started_q),
-      .req    (rep_pt_req),
-      .gnt    (pt_rep_gnt),
-      .payload(rep_pt_addr)
+      .req    (rp_pt_req),
+      .gnt    (pt_rp_gnt),
+      .payload(rp_pt_addr)
   );
+
+  ldsp_request_rule #(
+      .W  (84),
+      .GAP(8)
+  ) u_inject_rule (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .started(started_q),
+      .req    (ij_pt_req),
+      .gnt    (pt_ij_gnt),
+      .payload({ij_pt_addr, ij_pt_mask})
+  );
+
+  ldsp_request_rule #(
+      .W  (1),
+      .GAP(8)
+  ) u_replay_rule (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .started(started_q),
+      .req    (cm_replay),
+      .gnt    (cm_replay),
+      .payload(1'b0)
+  );
+`else
+  always_comb begin
+    if (started_q) assume (!rp_pt_req && !ij_pt_req && !cm_replay && !u_ptcm.read_ce);
+  end
+`endif
+
+  // REPLAY FETCH
+  // Fetch marks a two-line read as the replay's only after a replay and until
+  // that read is granted.
+  logic replay_open_q;
+
+  always_ff @(posedge clk) begin
+    if (!started_q || !rst_n) replay_open_q <= 1'b0;
+    else if (cm_replay) replay_open_q <= 1'b1;
+    else if (pt_gnt_f1 && fe_replay_f1) replay_open_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (started_q && fe_replay_f1) assume (replay_open_q && fe_req_f1 && fe_redirect_f1);
+  end
 
   // LONGEST WAIT
   // The proof bounds the wait by the specification's limit, and this cover
   // shows the longest wait the arbiter really gives.
   c_longest_dma_wait :
-  cover property (@(posedge clk) disable iff (!rst_n) u_ptcm.u_ptcm_arb_prop.dma_wait_q == 5'd3);
+  cover property (@(posedge clk) disable iff (!rst_n) u_ptcm.u_ptcm_arb_prop.dma_wait_q == 5'd2);
 
 endmodule

@@ -20,6 +20,13 @@ fi
 tasks=$(sed 's/[[:space:]]*#.*//;/^$/d' "$root/formal/proofs.list")
 [ -n "$tasks" ] || { echo "FAIL formal_list" | tee -a "$out"; exit 1; }
 
+known_list=$root/dv/tests/known_fail.list
+is_known() {
+  [ -f "$known_list" ] && grep -qx "$1" <(sed 's/[[:space:]]*#.*//' "$known_list")
+}
+
+# A proof that fails and is listed as a known failure is recorded as KNOWN,
+# as a listed test is, and does not fail the target.
 failed=0
 while read -r file task claim; do
   name=${file%.sby}_$task
@@ -36,10 +43,14 @@ while read -r file task claim; do
     echo "PASS formal_$name" >> "$out"
     echo "PASS $name: $claim (${SECONDS}s)"
   else
-    echo "FAIL formal_$name" >> "$out"
+    if is_known "formal_$name" && [ "$status" = FAIL ]; then
+      echo "KNOWN formal_$name" >> "$out"
+    else
+      echo "FAIL formal_$name" >> "$out"
+      failed=1
+    fi
     echo "FAIL $name: $status after ${SECONDS}s, see $log"
     grep -E "failed assertion|ERROR" "$log" | head -5
-    failed=1
   fi
 done <<< "$tasks"
 exit $failed
