@@ -5,13 +5,14 @@ upsets
 
 [options]
 prove: mode prove
-upsets: mode prove
+upsets: mode bmc
+upsets: depth 22
 cover: mode cover
 cover: depth 12
 
 [engines]
 prove: abc pdr
-upsets: abc pdr
+upsets: smtbmc
 cover: smtbmc
 
 [script]
