@@ -15,9 +15,6 @@ Features not built
   ``dv/unit/fetch`` drives directly.
 - The error-injection registers (0x0c0 to 0x0d0, PSLVERR) and the parity
   injection control. The testbench flips bits by hierarchical access instead.
-- The ``formal`` and ``coverage`` make targets. No SymbiYosys proof of commit
-  atomicity, replay progress or the bank-arbiter bound exists yet, and line,
-  branch and cover-point coverage is not collected.
 
 Targets not met or not measured
 -------------------------------
@@ -47,6 +44,12 @@ These top-level tests fail and are listed in ``dv/tests/known_fail.list``:
   reason, and because the program and data TCM repairs are not granted, so
   the correctable word stays and its bundle traps after two replays.
 
+These proof tasks of ``make formal`` find counterexamples and are listed
+there too (see the weaknesses below):
+
+- ``formal_ldsp_dtcm_arb_upsets`` and ``formal_ldsp_ptcm_arb_upsets``, the
+  DMA wait bound of each TCM arbiter with repairs, injections and replays.
+
 Weaknesses found
 ----------------
 
@@ -67,8 +70,33 @@ Weaknesses found
   design that passed several other runs. ``make elab`` no longer runs
   ``opt_clean`` and raises the stack limit. The cause inside Yosys was not
   found.
-- ``make ci`` takes longer than the ten minutes it aims at, mostly in the
-  mutant builds of the MAC unit testbench and of the top-level testbench.
+- With upsets the DMA wait on a data TCM bank is not bounded by 16 cycles.
+  The ``upsets`` task of ``formal/ldsp_dtcm_arb.sby`` (``make formal``) finds
+  a DMA write beat on banks 14 and 15 that waits 16 cycles while bank 15 is
+  held in turn by an injection, the replay's repair, the rewrite of a word
+  that a DMA read found correctable and a scrubber fix, each at least 8
+  cycles after the last of its kind. The design review's rule that a beat
+  which has waited 8 cycles ranks above the injection and the two internal
+  repair clients is not in the arbiter. Without upsets the bound is proved.
+- With upsets the DMA wait on a program TCM bank is not bounded by 16 cycles
+  either. The ``upsets`` task of ``formal/ldsp_ptcm_arb.sby`` finds a DMA
+  read beat that waits 16 cycles behind two replays 9 cycles apart, each
+  with its replay fetch and repair, and two injections. Without upsets the
+  bound is proved.
+- ``make ci`` takes longer than the half hour it aims at. See the step times
+  in the README.
+- 45 of the 505 cover-point bins of ``make coverage`` are never hit, so tests
+  are missing for them: on the data TCM the repair, injection and
+  scrubber-fix grants and most meetings of a repair, an injection or a
+  scrubber read with another requester on one bank, on the program TCM the
+  injection grant and the meetings of injections, repairs and scrub reads
+  with fetch, DMA or a hold, drain poison, TREC overflow, a saturated error
+  counter, interrupt lines 1 and 3 to 7, the VM NOP syllable, a scalar
+  forward into the LS index operand from a load, pointer or VA result, and a
+  vector forward from the MAC read-out during an E1 hold. The report lists every line with a
+  missed point (146 lines).
+- The MAC unit testbench is not rebuilt for ``make coverage``, because its
+  instrumented build takes longer than CI allows.
 - A PIPE injection into an SB or LS slot register fires as soon as its stage
   holds a bundle, also when that bundle has no operation in the slot. The
   parity checks of those two slots are qualified by the slot's own valid bit,

@@ -45,6 +45,11 @@ Status
    * - Murphi models
      - ``model/ldsp_bankword.m`` and ``model/ldsp_pipeline.m``, run by
        ``make model`` outside CI
+   * - Coverage
+     - line, branch and cover-point coverage by ``make coverage``
+   * - Proofs
+     - both bank arbiters, commit atomicity and replay progress by ``make
+       formal``
 
 Top-level directed tests
 ------------------------
@@ -402,3 +407,101 @@ Cover points
   SLVERR on reads and writes.
 * Poison written by a drain and by a DMA write, ELOG overflow, TREC
   overflow, and an error counter saturating.
+
+The cover points are covergroups in ``dv/bind/ldsp_cover.sv``, bound into
+the core, the issue stage and both TCM arbiters. Only the coverage build
+compiles them, and its report gives the hits of every bin.
+
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench and the unit testbenches
+with Verilator line and branch coverage and the covergroups
+(``--coverage-line --coverage-user``), runs the top-level test list and the
+unit testbenches, merges the data with ``verilator_coverage`` and reports the
+lines and branches of every file under ``rtl/`` as lcov counts them from that
+data. A line is hit when any of its coverage points is hit, and a line with
+several points (both arms of an ``if``, a conditional operator) gives one
+branch per point. Testbench files do not count.
+
+The target is the specification's, 90 % of the lines and 90 % of the
+branches. A figure below it is printed as a miss and goes into the known
+issues, and the report lists every line with a missed point, so that tests
+can be written for it. The target fails when a tool, a file or a report
+section is missing, or when a run crashes or writes no data. A test listed
+as a known failure may end without data.
+
+Exclusions are the ``coverage_off`` lines of ``dv/coverage/ldsp_coverage.vlt``,
+each under its reason, and the report prints the excluded source lines. Only
+code that no input can reach is excluded. Today that is the two
+elaboration-time functions that build the SECDED tables.
+
+The MAC unit testbench is not rebuilt with coverage, because its instrumented
+build takes longer than CI allows. The top-level tests reach every line and
+branch of the MAC files. The netlist check of ``dv/unit/tmr`` has no
+Verilator model and gives no coverage.
+
+Proofs
+------
+
+``make formal`` runs every SymbiYosys task of ``formal/proofs.list`` and
+fails on any result other than a pass, unless the task is listed in
+``dv/tests/known_fail.list`` and its proof found a counterexample. Each proved property is one clocked
+expression in a bound checker under ``dv/bind``, because Yosys reads no
+implication or sequence through ``read_slang``. The same text is therefore
+proved by SymbiYosys and checked as a concurrent assertion in every run of
+the top-level testbench. The arbiter checkers also run in the fetch and
+load-store unit testbenches. The harnesses in ``formal/`` add only the
+environment: reset in the first cycle, the port rules as assumptions, free
+SRAM macro outputs, and covers that show each bound is reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Proof
+     - Properties
+     - Environment
+   * - Data TCM arbiter (``ldsp_dtcm_arb_prop``)
+     - at most one requester per bank and cycle, every bank works for exactly
+       the granted requesters and the read-modify-write writes, the core
+       access and the drain get each of their banks at the row they asked
+       for or none, a held bank goes to nobody else, and no DMA beat waits
+       16 cycles
+     - ``ldsp_dtcm`` alone. Core, drain, DMA and scrubber requests are free,
+       and a DMA beat keeps its fields until granted. Without upsets no read
+       finds a correctable word and nothing asks for a repair or an
+       injection. The ``upsets`` task adds correctable reads and repairs and
+       injections, each held until granted and at least 8 cycles after the
+       last of its kind.
+   * - Program TCM arbiter (``ldsp_ptcm_arb_prop``)
+     - at most one user per line bank and cycle, each bank busy exactly for
+       its grants, a two-line read gets both banks at its two rows and
+       nothing else runs, a held bank serves only a fetch between its read
+       and write, and no DMA beat waits 16 cycles
+     - ``ldsp_ptcm`` alone, with the same rules. A replay fetch comes only
+       after ``cm_replay`` and until it is granted, and in the ``upsets``
+       task replays come at least 8 cycles apart.
+   * - Commit atomicity (``ldsp_commit_prop``)
+     - no scalar, vector, accumulator, store or control register write
+       without ``cm_commit_c`` (trap entry and a start from halt write only
+       the PC and trap registers), and at a commit every write that the
+       bundle carries happens, a loop setup as all three words
+     - the whole core, every unit other than commit, the load-store unit
+       and the MAC unit cut at the nets it drives, so that their outputs are
+       free
+   * - Replay progress (``ldsp_replay_prop``)
+     - every bundle in C during a replay hold commits, traps, replays or is
+       refetched, no interrupt is taken during the hold, a bundle replays at
+       most twice, and the hold lasts at most 16 cycles besides E1 holds
+     - ``ldsp_commit`` alone with free control-register contents. The
+       pipeline returns a squashed bundle to C within 8 cycles plus E1
+       holds, with the committed PC and no parity error, and no control word
+       is injected. Read errors of the returned bundle stay free.
+
+The return of a replayed bundle within 8 cycles plus E1 holds is an
+assumption of the replay proof and an assertion in simulation, where the
+real pipeline returns it. Each arbiter and replay proof has a bounded cover
+task that reaches the longest wait or hold, so that the assumptions are
+shown not to exclude it. The result of each proof, bounded or unbounded,
+is in the README.

@@ -92,11 +92,16 @@ make ci
 
 It runs `make lint` (Verilator `-Wall` and slang on the shipped build), the unit
 testbenches and top-level tests of `make test`, `make elab` (Yosys reads the
-whole design and stops on latches, loops and bad nets) and the joined mutants
-of `make mutants`, and ends with a line `N passed, N failed`. The tools are
-Verilator 5.052, slang, Yosys with `read_slang`, eqy, Icarus Verilog, rsync,
+whole design and stops on latches, loops and bad nets), `make coverage` (line,
+branch and cover-point coverage of `rtl/` over the same tests, report in
+`build/coverage/report.txt`), `make formal` (the SymbiYosys proofs of
+`formal/proofs.list`) and the joined mutants of `make mutants`, prints the time
+of each step and ends with a line `N passed, N failed`. The tools are
+Verilator 5.052 with `verilator_coverage`, lcov, slang, Yosys with
+`read_slang`, SymbiYosys with yices and ABC, eqy, Icarus Verilog, rsync,
 ccache and Python 3 with NumPy. `.ci/run` installs the Debian packages of any
-that are missing.
+that are missing. SymbiYosys has no Debian package, so `.ci/run` stops when it
+is not on the path.
 
 Outside CI: `make model` runs the Murphi models with rumur, and `make synth`
 synthesizes the core to SG13G2 cells with Yosys and times it at the slow corner
@@ -129,11 +134,21 @@ with it. Targets are the specification's.
 | Lint, Verilator `-Wall` and slang | clean | clean | `make lint` |
 | Latches, loops, undriven or multiply driven nets | none | none | `make elab` |
 | One-line RTL mutants killed | every joined row, at most two waived | 26 of 26 joined rows killed, 1 proved equivalent with eqy, 2 waived | `make mutants` |
+| RTL lines hit under `rtl/`, top-level and unit tests | at least 90 % | 99.6 % of 1,847 | `make coverage` |
+| RTL branches hit under `rtl/` | at least 90 % | 95.7 % of 4,137 | `make coverage` |
+| Test-plan cover-point bins hit | every cover point reported | 460 of 505 | `make coverage` |
+| Data TCM arbiter: one grant per bank, whole core and drain grants, held bank kept, DMA wait below 16 cycles | proved | unbounded proof without upsets (longest wait reached 3 cycles), counterexample with upsets | `make formal` |
+| Program TCM arbiter: the same for both line banks | proved | unbounded proof without upsets (longest wait reached 2 cycles), counterexample with upsets | `make formal` |
+| Commit atomicity | proved | unbounded proof | `make formal` |
+| Replay progress: commit or trap within 16 cycles besides E1 holds, two replays at most | proved | unbounded proof, given the pipeline's 8-cycle return | `make formal` |
 | Murphi, bank-word protocol | no error within five minutes | 876,617 states, no error, under 10 s | `make model` |
 | Murphi, pipeline | no error within five minutes | 5,364,084 states, no error, about 110 s | `make model` |
 | Standard cells after synthesis (SRAM macros excluded) | none set | 275,222 cells, 4.0 mm2 | `make synth` |
 | Setup slack at the slow corner, 64 MHz | not negative | not closed, see known issues | `make synth` |
 
-`make ci` took 26 minutes through `.ci/run` on a clean clone on this 8-core machine, against an aim of ten
-minutes. Most of it is the mutant builds of the large MAC testbench and of the
-top-level testbench.
+`make ci` took 26 minutes through `.ci/run` on a clean clone on this 8-core
+machine before coverage and the proofs joined it. With `JOBS=3`, while other
+builds kept the load average near 30, the steps took: lint 11 s, elaboration
+26 s, unit tests 11 min, top-level tests 6.4 min, coverage 24 min and the
+proofs 8 min. Together with the mutants that is well past the half hour that
+CI aims at.
