@@ -27,4 +27,5 @@ dv/bind/ldsp_commit_chk.sv
 dv/bind/ldsp_dtcm_arb_prop.sv
 dv/bind/ldsp_ptcm_arb_prop.sv
 dv/bind/ldsp_commit_prop.sv
+dv/bind/ldsp_replay_prop.sv
 dv/tb/ldsp_tb.sv
