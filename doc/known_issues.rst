@@ -9,18 +9,12 @@ The tests named here stay in the suite.
 Features not built
 ------------------
 
-- Replay and repair of correctable errors. A correctable error in a fetched
-  word, a register file, an accumulator or a data read takes the precise trap
-  path (cause ECC) and is logged as correctable. The rules for replay are in
-  the specification but no RTL implements them.
 - The background scrubber for both TCMs. Its APB registers (0x0a0 and 0x0a4)
-  answer PSLVERR and the bank arbiters have its request port tied off.
+  answer PSLVERR and the bank arbiters have its request port tied off. The
+  program TCM serves scrub reads and fixes correctable words they find, which
+  ``dv/unit/fetch`` drives directly.
 - The error-injection registers (0x0c0 to 0x0d0, PSLVERR) and the parity
   injection control. The testbench flips bits by hierarchical access instead.
-  The fetch buffer has no injection port.
-- A DMA read that finds a correctable word returns corrected data and logs it,
-  but no rewrite of the word is scheduled, because that rewrite belongs to the
-  scrubber.
 - The ``formal`` and ``coverage`` make targets. No SymbiYosys proof of commit
   atomicity, replay progress or the bank-arbiter bound exists yet, and line,
   branch and cover-point coverage is not collected.
@@ -28,12 +22,11 @@ Features not built
 Targets not met or not measured
 -------------------------------
 
-- The cost of a single correctable error (12 cycles at most) is not measured,
-  because replay is not built.
 - The upset campaign (10,000 single-bit upsets, 99.5 % corrected and logged,
   every other one trapped) has not been run. Directed upset tests exist for
   the scalar file, fetched words, control registers, loop counts, parity
-  registers and the store buffer.
+  registers and the store buffer, and ``replay_random_s1`` to ``s3`` place
+  one correctable flip in a random program per run, 30 runs in all.
 - Timing at 64 MHz is not closed. ``make synth`` maps the core to 275,222
   SG13G2 cells (4.0 mm2 of standard cells, SRAM macros excluded) and times it
   at the slow corner before placement. Its worst slack (-55 ns) is dominated
@@ -45,25 +38,20 @@ Targets not met or not measured
 Failing tests
 -------------
 
-No test of ``dv/tests/ldsp_tests.list`` or ``dv/unit`` failed in the last
-``make ci`` run of this revision, so ``dv/tests/known_fail.list`` is empty.
+These top-level tests fail and are listed in ``dv/tests/known_fail.list``:
+
+- ``replay_dma``. A DMA read beat whose two data words both hold one flipped
+  bit returns both corrected and both are rewritten clean, but ERRCNT of the
+  data TCM rises by one instead of two.
 
 Weaknesses found
 ----------------
 
-- A continuous stream of partial DMA writes to one program TCM bank holds off
-  redirect fetches for as long as it lasts, because a read-modify-write that
-  holds the bank ranks above every fetch. Found by reading the arbiter.
-- If two store-buffer drains in a row each find two poisoned words, one
-  poison event can be lost from the log (the words are still written with the
-  poison code). Found by reading the drain path.
-- A correctable upset in two control words in the same cycle is corrected in
-  both but logged once.
 - Yosys flattens the ``ldsp_tmr_reg`` wrapper, so the three copies of each
   store-buffer flag survive synthesis only through the ``keep`` attributes on
   the registers and their processes. ``dv/unit/tmr`` checks this on the
   generic netlist. The same check on the SG13G2 netlist has not been run.
-- Two of the 29 mutants are waived, each with its reason in
+- Two of the 28 mutants are waived, each with its reason in
   ``dv/mutants/mutants.tsv``: a reset value that the first issued bundle
   overwrites before anything reads it, and a parity flag that is only wrong in
   the cycle after reset when no bundle is in C.
@@ -78,6 +66,17 @@ Weaknesses found
   found.
 - ``make ci`` takes longer than the ten minutes it aims at, mostly in the
   mutant builds of the MAC unit testbench and of the top-level testbench.
-- The reference model does not predict the log after a fatal halt, after a
-  drain-time poison or for DMA events. The tests that make these events
-  check the log fields themselves.
+- A PIPE injection into an SB or LS slot register fires as soon as its stage
+  holds a bundle, also when that bundle has no operation in the slot. The
+  parity checks of those two slots are qualified by the slot's own valid bit,
+  so such a flip reaches no check, changes nothing and logs nothing. The VM
+  and VA checks include the valid bit and catch it. Found by reading the
+  checks while building the injection.
+- The reference model does not predict the log after a fatal halt. It does
+  not see drain-time poison, DMA reads or store-buffer corrections on its
+  own either, so the replay tests that make these events tell the model of
+  each one, and the other tests check those log fields themselves.
+- The replay tests place store-buffer injections into an entry while a run
+  of vector stores keeps all eight entries full, because which entry holds
+  which store is not visible at the ports. A design that left the entry
+  empty at that moment would show as a missing log event.

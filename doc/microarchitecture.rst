@@ -133,6 +133,19 @@ discarded on a squash.
   corrected at drain. An entry whose address syndrome is not zero counts as
   overlapping every access, so a flipped address bit cannot let a younger
   load miss it.
+* The data words of the head entry are decoded on their way to the bank. A
+  correctable word is written corrected. An uncorrectable word gets the check
+  bits encode(data) XOR P, so a full word is written as poison and the bank's
+  merge poisons a partial one. An entry whose address and mask word is
+  uncorrectable is dropped without a write, because its target is unknown.
+* One event per drained entry reports every error found in it (array STBUF,
+  source DRAIN, the entry index), uncorrectable if any of its words is. The
+  syndrome is that of the address and mask word when it failed, and
+  otherwise that of the first failing data word. Data slots past the entry's
+  word count are not checked, because they are never written.
+* An injection (``ij_sb_fire``) flips bits of one stored word after any
+  allocation of the same cycle. Field 9 is the address and mask word, fields
+  0 to 8 the data words.
 * The valid and committed flags and the buffer pointers are triplicated and
   voted. The three copies sit in a kept wrapper (``ldsp_tmr_reg``) so that
   synthesis cannot merge them.
@@ -152,7 +165,9 @@ Bank and port arbitration
 Each data TCM bank grants one requester per cycle:
 
 #. a read-modify-write already holding the bank,
-#. a repair sequence,
+#. a repair, from the repair sequencer first, then the rewrite of a word that
+   a DMA read found correctable, then the scrubber's fix,
+#. an injection,
 #. a DMA beat that lost the bank in the previous cycle,
 #. the store drain when the buffer is full or its oldest committed entry has
    waited eight cycles,
@@ -162,7 +177,83 @@ Each data TCM bank grants one requester per cycle:
 #. the scrubber.
 
 The core access and the drain are granted whole or not at all. A DMA beat
-therefore loses a bank at most once to the core or the drain.
+therefore loses a bank at most once to the core or the drain. Repairs,
+injections and scrubber reads use one bank each, so several of them can be
+granted in one cycle on different banks.
+
+A repair or an injection reads the word in the cycle of its grant, holds the
+bank for the next two cycles and writes in the second of them. A repair
+writes ``{check, data}`` as corrected by the decoder, and only when that read
+was correctable. An injection writes the raw word XOR its mask. A scrubber
+read, like a DMA read, returns its result two cycles after the grant.
+
+The two internal repair clients keep one slot per bank, each holding a row.
+A DMA read that finds a correctable word fills the slot of that word's bank,
+and a scrubber read that finds one fills the scrubber's slot. A slot requests
+its bank at the repair rank from the next cycle and is freed by its grant. To
+avoid losing a finding, a requester is held off when a slot it may fill is
+busy:
+
+* A DMA read is not granted while one of its two banks has a rewrite pending
+  for another row, or while a DMA read of the same bank pair and another row
+  is still in flight. A finding on the row that a slot already holds needs no
+  second repair.
+* A scrubber read is not granted while its bank's fix is pending or while a
+  scrubber read of the same bank is in flight.
+
+Every correctable word found by a DMA read or the scrubber is therefore
+rewritten, and no slot ever holds two words. A DMA read held off this way
+counts as a loss and ranks as a retry in the next cycle. A beat waits at most
+two cycles for a read-modify-write that already holds a bank, and each
+repair or injection granted on one of its banks while it waits adds three
+cycles. The repair sequencer and the injection register issue one request at
+a time, and each bank holds at most one rewrite and one scrubber fix. A beat
+can therefore pass 16 cycles only when five or more repairs and injections
+land on its two banks during one wait.
+
+The drain reports words it poisons in two event slots per cycle
+(``dt_poison_ev[1:0]``), the lowest and the highest bank of the drain. A
+drain has at most two partial words, so no poison event is dropped. A word
+that the store buffer has already poisoned (syndrome exactly P) raises no
+second event here.
+
+The ports of the data TCM for these requesters are listed below. Each
+request is held until its grant.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``rp_dt_req``, ``rp_dt_bank``, ``rp_dt_row``
+     - 1, 4, 10
+     - repair request from the repair sequencer
+   * - ``dt_rp_gnt``
+     - 1
+     - repair granted, the word is written two cycles later if correctable
+   * - ``ij_dt_req``, ``ij_dt_bank``, ``ij_dt_row``, ``ij_dt_mask``
+     - 1, 4, 10, 39
+     - injection request, mask bits 38:32 flip the check bits
+   * - ``dt_ij_gnt``
+     - 1
+     - injection granted, the flipped word is written two cycles later
+   * - ``scr_dt_req``, ``scr_dt_bank``, ``scr_dt_row``
+     - 1, 4, 10
+     - scrubber read request
+   * - ``dt_scr_gnt``
+     - 1
+     - scrubber read granted
+   * - ``dt_scr_rsp``, ``dt_scr_ce``, ``dt_scr_ue``, ``dt_scr_syn``
+     - 1, 1, 1, 7
+     - scrubber read result, two cycles after the grant
+   * - ``dt_poison_ev``, ``dt_poison_addr``, ``dt_poison_syn``
+     - 2, 32, 14
+     - drain poison events, slot k in bits [16k+:16] and [7k+:7]
+   * - ``ij_sb_fire``, ``ij_index``, ``ij_mask``
+     - 1, 16, 39
+     - store-buffer injection at the load-store unit, index entry * 16 + field
 
 Each program TCM bank (even and odd lines) grants:
 
@@ -170,6 +261,8 @@ Each program TCM bank (even and odd lines) grants:
 #. the redirect fetch of a replay,
 #. a repair sequence, which starts only after the replay's redirect fetch has
    been granted,
+#. an injection,
+#. a redirect fetch that has been refused three times,
 #. a DMA beat that lost twice,
 #. a redirect fetch,
 #. a DMA beat that lost once,
@@ -178,11 +271,31 @@ Each program TCM bank (even and odd lines) grants:
 #. the scrubber.
 
 The replay's fetch ranks above the repair because a repair first would push a
-replay past its cycle budget. DMA and the scrubber stay off the program TCM
-from the start of a replay until the replayed bundle's lines are in. An
-injection ranks directly below the repair on both TCMs. A redirect fetch that
-has waited three cycles ranks directly below the injection, so a stream of
-partial DMA writes cannot hold it off.
+replay past its cycle budget. DMA, the scrubber, repairs and injections stay
+off the program TCM from the start of a replay (``cm_replay``) until the
+replay's two-line read is granted, so that read waits at most for a
+read-modify-write granted in the cycle before. A two-line read needs both
+banks, and while it waits it keeps DMA beats ranked below it off both.
+
+A read-modify-write (a partial DMA write, a repair or an injection) reads its
+bank, leaves it idle for a cycle and writes it two cycles after the grant.
+Fetch may read the bank in the idle cycle, because a read cannot land between
+the read and the write. Every other requester waits for the write. While a
+redirect waits, a DMA beat is granted only when it has lost twice, and the
+port presents one beat at a time. A stream of partial DMA writes therefore
+refuses a redirect for at most three cycles: the writes of the two beats
+granted just before it, then the grant of the next beat. A redirect that
+has been refused three times ranks above every DMA beat, so from then on it
+waits only for held writes, repairs and injections.
+
+All requesters other than fetch share one response pipe, so only one of them
+is granted per cycle. The pipe returns DMA and scrub read data two cycles
+after the grant, and it writes a read-modify-write from its second stage. The
+repair has three clients, served in this order: the ``rp_pt`` port of the
+repair sequencer, the rewrite of a correctable word found by a DMA read, and
+the scrubber's fix. The last two queue word addresses in three-entry FIFOs.
+A DMA read and a scrub read are not granted while their own FIFO holds an
+entry, so the two reads still in the pipe always find room.
 
 Fetch and loop counts
 ---------------------
@@ -192,7 +305,10 @@ and the next one in the same cycle from the even and odd banks, so a bundle
 that crosses a line costs nothing extra. The fetch buffer holds four lines
 with their check bits, and the aligner extracts the bundle at its PC across
 a line boundary. If the aligner's PC is neither in the buffer nor in flight,
-fetch restarts at the aligner's PC, so fetch can never hang.
+fetch restarts at the aligner's PC, so fetch can never hang. A fetch-buffer
+injection (``ij_fbuf_fire``, ``ij_index`` = entry * 2 + word) flips the
+stored code word after any capture of the same cycle, so the bundle that
+reads it finds the error in D.
 
 Four copies of each loop count exist, because fetch runs ahead of the
 pipeline:
@@ -256,7 +372,7 @@ repairing the word and fetching the bundle again.
 * Cycle t + 1: the replay's redirect fetch reads the bundle's line and the
   next one at the second rank of the program TCM arbiter.
 * Register files (t + 1): the pipeline is empty, so the sequencer re-reads
-  the word through the file's own repair port, and the file writes the
+  the word through a read port of the file, and the file writes the
   corrected code word at the end of that cycle if the re-read is still
   correctable. The replayed bundle reads the file in R at t + 4.
 * Data TCM (from t + 1): the sequencer requests a repair at the second rank
@@ -266,31 +382,183 @@ repairing the word and fetching the bundle again.
   is held, so it always reads the repaired word.
 * Program TCM (from t + 1): the repair of a fetched word ranks below the
   replay's redirect fetch and starts once that fetch has been granted. The
-  fetch unit keeps the raw and the corrected code word of the last fetched
-  word that D found correctable, with its address. When the replay fetch
-  brings in that word unchanged, the corrected word is written into the
-  fetch buffer instead, so the replay does not wait for the repair. DMA and
-  the scrubber stay off the program TCM from t until the replayed bundle's
-  lines are in the fetch buffer.
+  fetch unit decodes the code words of every bundle that D takes and keeps
+  the raw and the corrected code word of the first failing word, with its
+  address, when that word is correctable. A replay whose logged word
+  (``cm_rep_array`` PTCM, ``cm_rep_addr``) is the kept word arms it. From
+  then on, a fetched copy that still equals the kept raw word is written
+  into the fetch buffer corrected, so the replay does not wait for the
+  repair, and a loop body fetched again before the repair lands is
+  corrected in the same way. The F2 path gains only the 72-bit compare with
+  the kept raw word and one mux, in parallel with the line swap. DMA and the
+  scrubber stay off the program TCM from t until the replay's lines are
+  read.
 * Cycle t + 8: the replayed bundle reaches C. Absent new upsets it commits,
   and the hold ends. If a repair found the word uncorrectable (a second
   upset), the replayed read is uncorrectable too, the bundle traps, and the
   hold ends as well.
 
-C counts replays of the bundle at its head. A bundle that finds a correctable
-error a third time before it commits or traps takes a precise ECC trap
-instead, so a bundle makes progress even when a repair cannot clear its
-error. The count clears when a bundle commits or traps.
+C counts replays of the bundle at its head in a two-bit count. A bundle that
+finds a correctable error a third time before it commits or traps takes a
+precise ECC trap instead, logged with UE clear and written to TREC, so a
+bundle makes progress even when a repair cannot clear its error. The count
+survives a refetch of the replayed bundle and clears when a bundle commits,
+traps or the core enters the fatal halt. ``cm_replay_hold`` is ``cm_replay``
+or a nonzero count. Halt requests and interrupts are gated by the count
+itself, so in the cycle in which the replayed bundle commits they still wait,
+and they act before the next bundle. A CTRL.HALT written during a replay
+stays pending until then.
 
-The sequencer handles one repair at a time. The data TCM has three repair
-clients, served in this order: the replay, the rewrite of a correctable word
-found by a DMA read, and the scrubber's fix. A repair never carries data from
-the original read, so a write that reached the word in between is kept.
+The replay changes no architectural state. Its event goes to error control
+like a trap's, with ``cm_ev_trap`` low, so it writes ELOG and ERRCNT but not
+TREC, and ``cm_replay`` steps REPLAYS. The commit trace marks it with
+``cm_trc_replay``, and it shows no commit, trap or refetch.
+
+The sequencer takes the array and location of the logged word with
+``cm_replay`` and drives the ports below. Flop-file repairs need no grant and
+take exactly cycle t + 1. TCM repairs wait for their bank.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 64
+
+   * - Signal
+     - Width
+     - Timing
+   * - ``rp_srf_req``, ``rp_srf_idx``
+     - 1, 5
+     - high in t + 1 only, register index
+   * - ``rp_vrf_req``, ``rp_vrf_idx``
+     - 1, 7
+     - high in t + 1 only, index * 8 + granule
+   * - ``rp_acc_req``, ``rp_acc_idx``
+     - 1, 6
+     - high in t + 1 only, index * 16 + lane
+   * - ``rp_dt_req``, ``rp_dt_bank``, ``rp_dt_row``, ``dt_rp_gnt``
+     - 1, 4, 10, 1
+     - from t + 1, held with its bank and row until the grant cycle
+   * - ``rp_pt_req``, ``rp_pt_addr``, ``pt_rp_gnt``
+     - 1, 12, 1
+     - from t + 1, 64-bit word index, held until the grant cycle
+
+A flop file reads the repair word through a port it already has: port 0 of
+the scalar and vector files and the single port of the accumulators. R and
+E2 are empty in t + 1, so nothing else uses the port then. The address mux
+selects on the sequencer's request flop, so the R-stage and E2 read paths
+gain one 2:1 mux level and no new decoder. The vector file picks the granule
+and the accumulator file the lane among the port's decoders. The file writes
+the decoder's corrected data and check bits only when the read was
+correctable. A commit write to the same word would win, but C is empty in
+t + 1, and an injection in the same cycle flips the word after the repair.
+
+TCM repairs wait in a two-entry queue in replay order, and only the head
+requests its bank, so one TCM repair is in flight at a time. A replay of a
+word that is already queued adds no entry, because the queued repair re-reads
+the word after that replay's read. Replays come at least eight cycles apart,
+since a replayed bundle needs eight cycles to reach C again, while the bank
+word model bounds the wait of a repair for its bank to two cycles. The head
+has therefore been granted before the next replay, and the second entry is
+margin. ``dv/bind/ldsp_repair_sva.sv`` asserts that the queue never
+overflows. A replay that found it full would lose its repair, and its bundle
+would then replay again and trap on the third error.
+
+The data TCM has three repair clients, served in this order: the replay, the
+rewrite of a correctable word found by a DMA read, and the scrubber's fix.
+The last two keep a slot per bank (see Bank and port arbitration). A repair
+never carries data from the original read, so a write that reached the word
+in between is kept.
+
+Replay progress is bounded. Without new upsets the replayed bundle commits
+at t + 8 + H, where H counts the cycles its memory access holds in E1
+(``ctrl_replay_srf`` measures 8 for a scalar register in ``make
+test-top``). If the repair cannot clear the error, the bundle replays once
+more and traps on the third error, so the hold ends at most 16 + H1 + H2
+cycles after the first detection. With the longest E1 wait of the bank word
+model (9 cycles) that is 34 cycles. A refetch for a parity or PC error in
+between adds eight cycles, and it needs a new upset.
+
+The committed control words report up to two failing words per cycle to error
+control, the lowest uncorrectable one first and then the lowest remaining
+one, and only those two are corrected in place. A third failing word waits a
+cycle and is still read corrected, so every upset counts once in ERRCNT
+unless a commit overwrites the waiting word first.
 
 Injection uses the same bank paths. A TCM injection is a read-modify-write
 that writes the raw word with the masked bits flipped, at the rank below the
 repair. Flop arrays take an injection as an XOR on the stored word after any
 write of the same cycle.
+
+Scrubber
+--------
+
+The scrubber (``ldsp_scrub``) holds SCRUB_CTRL and two copies of one walk
+(``ldsp_scrub_walk``), one over the 16,384 data words and one over the 4,096
+program words. A walk is a position counter, a pass counter and a counter of
+cycles since its last grant that stops at 0xFFFF. The walk requests whenever
+it is enabled and that counter has reached INTERVAL, so a new INTERVAL acts
+on the word already waited for, and a walk enabled after a long pause
+requests at once. The position and the wait restart only on a grant. The
+TCM withholds the grant while its scrubber fix slot is full, so a walk never
+has more than one correctable word waiting to be rewritten.
+
+Data word w is requested at bank w[3:0] and row w[13:4]. Program word i is
+requested by its word index, which the program TCM splits into line bank
+i[1], row i[11:2] and word i[0], so the program walk alternates between the
+two line banks every two words.
+
+A walk is granted at most once a cycle and its result returns exactly two
+cycles after the grant, so two copies of the position, shifted every cycle,
+name the word of each result. The finding is registered before it goes to
+error control, together with the flags of SCRUB_STAT. It therefore reaches
+``scr_ev_*`` three cycles after the grant. A write of SCRUB_CTRL clears the
+flags, and a finding in the same cycle sets its flag again. A write of
+SCRUB_PASS clears both counts, and a pass that ends in the same cycle counts
+as 1.
+
+Error injection
+---------------
+
+``ldsp_inject`` holds INJ_ARRAY, INJ_INDEX, the 72 mask bits and ARMED. The
+APB slave decodes writes to these registers in the access phase and the
+registers take them at the end of it, so an injection armed by that write
+can fire in the next cycle. Each cycle the unit checks INJ_INDEX against the
+array (an unaligned TCM byte address counts as outside) and fires as the
+table below shows. ARMED clears in the cycle after the firing unless INJ_ARM
+is written in that cycle, in which case the written value wins.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 35 40
+
+   * - Target
+     - Fires when
+     - Output
+   * - SRF, VRF, ACC, CTRL, STBUF, FBUF
+     - armed
+     - one-cycle ``ij_*_fire`` pulse with ``ij_index`` and ``ij_mask``
+   * - DTCM, PTCM
+     - armed and its request is granted
+     - ``ij_dt_req`` or ``ij_pt_req``, driven from the registers until the
+       grant
+   * - PIPE
+     - armed and the stage of INJ_INDEX holds a bundle (``dec_v_r`` or
+       ``iss_v_e1`` to ``iss_v_c``)
+     - ``ij_par_fire``, only when a mask bit is set
+   * - NONE, an unused code, an index outside the array
+     - armed
+     - ``ij_done`` only
+
+``ij_done`` pulses in the cycle of every firing, and ``ij_array``,
+``ij_index`` and ``ij_mask`` show the injection that fires. A write of the
+registers or of ARMED changes a TCM request that is still waiting, in the
+cycle after the write.
+
+Each pipeline unit compares ``ij_index`` with its own unit and stages and
+XORs the match into its parity flop as it is read in that cycle. Where a
+stage can hold its bundle (the D to R register and every E1 register), the
+flipped value is also written back while the stage holds. The flip therefore
+behaves exactly as an upset of the flop at the clock edge that starts the
+firing cycle, and it reaches C with the bundle that was in the stage.
 
 Model checking
 --------------
@@ -418,11 +686,14 @@ synthesis.
    * - Correctable error on any read
      - 8 cycles (specification's limit 12)
      - detected at t, refetch at t + 1, replayed bundle in C at t + 8. A
-       read-modify-write already holding a bank can add up to 3
+       read-modify-write granted at t - 1 delays the refetch to t + 2. The
+       repair and DMA beats held back by the replay can then delay the
+       bundles after the replayed one by a few cycles
    * - DMA beat waiting for a bank
      - about 4 cycles (specification's limit 16)
      - a beat loses at most once to the core or the drain, then waits only
-       for a read-modify-write holding the bank or a repair
+       for a read-modify-write holding the bank, a repair or an injection,
+       3 cycles each
    * - MAC-slot use in the 32-tap complex FIR
      - 97 % (specification's target 85 %)
      - 64 output blocks of 64 MAC operations and two read-outs, with loads

@@ -34,8 +34,8 @@ Status
    * - Random programs
      - written, five flavours on fixed seeds
    * - Unit testbenches
-     - fetch, lsu, vmac, secded, axi, dma, apb, common, tmr and the model
-       self-test (iss)
+     - fetch, lsu, vmac, secded, axi, dma, apb, scrub, common, tmr, ctrl
+       and the model self-test (iss)
    * - Kernel tests against NumPy
      - written for the FIR, dot products and the radix-4 FFT
    * - Target measurements
@@ -79,6 +79,12 @@ Top-level directed tests
        pipeline register. Uncorrectable words trap and correctable ones
        replay, with the log, trap record, error counters and REPLAYS
        checked
+   * - ``inject_parity``
+     - an injection through APB into every parity-covered pipeline register
+       while a program runs, each firing once and refetching with PIPE logged
+   * - ``scrub_walk``
+     - both scrubber walks over clean TCMs, pass counts, and a correctable
+       and an uncorrectable program word found
    * - ``scalar_reset``
      - reset in mid-run and an access in the first cycle after reset
    * - ``scalar_issue_rate``
@@ -117,6 +123,14 @@ Top-level directed tests
    * - ``hold_mac_chain_sweep``
      - the same hold swept over a MAC chain with vector loads and over a
        MAC then read-out chain
+   * - ``ctrl_replay_srf``
+     - correctable scalar register reads replay once, the replayed bundle
+       commits eight cycles after the replay, the registers are rewritten
+       clean, and the end bundle of a single-pass inner loop replays with the
+       outer loop active
+   * - ``ctrl_replay_hold``
+     - an interrupt, the halt line and CTRL.HALT arriving during a replay
+       wait until the replayed bundle has committed
 
 Still to write: every control register through MTC and MFC.
 
@@ -224,12 +238,21 @@ Unit testbenches
      - sequential streams, branches, loops and nested loops, transfers in a
        loop body, a squash at every cycle of a loop run, wrap at the top of
        the program TCM, straddling bundles, random streams, DMA traffic and
-       planted bit flips
+       planted bit flips, replay of a fetched word with substitution of the
+       corrected word (line-crossing bundles, loop bodies, a partial DMA
+       write holding a bank at the replay), program TCM repair, DMA-read
+       rewrite, injection into the program TCM and the fetch buffer, scrub
+       reads, and a partial DMA stream against redirects
    * - ``dv/unit/lsu``
      - vector accesses at every offset, scalar sizes, overlap holds, a full
        store buffer, exceptions, AGU modes, read errors, store-buffer entry
        upsets and parity, poison from DMA, random traffic with DMA and
-       upsets, and the longest DMA wait against 16 cycles
+       upsets, and the longest DMA wait against 16 cycles. Driven directly
+       at the data TCM ports: repairs of correctable, clean and
+       uncorrectable words, a DMA write between the finding and the repair,
+       the rewrite after DMA reads, one- and two-bit injections, scrubber
+       reads one at a time and back to back, two drains that each poison two
+       words, and store-buffer injection into data and address words
    * - ``dv/unit/vmac``
      - read-out rounding, accumulate saturation, back-to-back chains, random
        operations with E1 holds and squashes, accumulator read errors,
@@ -238,9 +261,20 @@ Unit testbenches
      - the codec for K = 32, 40 and 64
    * - ``dv/unit/axi``, ``dv/unit/dma``
      - bursts of every type and size, strobes, DECERR and SLVERR, error
-       events, backpressure, throughput and reset in mid-burst
+       events, the rewrite of a word that a DMA read found correctable,
+       backpressure, throughput and reset in mid-burst
    * - ``dv/unit/apb``
-     - the register map, access types and PSLVERR
+     - the register map, access types, PSLVERR, the write strobes of the
+       scrubber and injection registers, transfers in reset and in the first
+       cycle after it
+   * - ``dv/unit/scrub``
+     - the scrubber and injection units behind the APB slave, against a
+       register-level model checked in every cycle: walk order and spacing
+       at several intervals, bank backpressure, stop and resume, findings and
+       event slots, flag and pass clears that meet a finding or a wrap,
+       injection timing into every array, TCM grants, parity stages, out of
+       range indices, disarm, an ARM write that meets a firing, random
+       register traffic and reset in mid-walk
    * - ``dv/unit/common``
      - SRAM wrapper, macro models and synchronizer
    * - ``dv/unit/iss``
@@ -249,6 +283,13 @@ Unit testbenches
        before the repair, secondary data-read errors and DMA read events
    * - ``dv/unit/tmr``
      - the triplicated store-buffer flags in the synthesized netlist
+   * - ``dv/unit/ctrl``
+     - the repair sequencer's request order, hold and merging of repeated
+       words under random grant delays and a long-held head, the scalar
+       file repair of correctable, uncorrectable and clean words, flop and
+       control-word injection behind a write, two and three control-word
+       upsets in one cycle, and error counting of scrubber, poison,
+       control-word and replay events with the clear-first rule
 
 Kernels against NumPy
 ---------------------
@@ -269,7 +310,11 @@ specification's limit.
 * MAC-slot use in the steady state of the FIR, from MACBUSY and CYCLES,
   against 85 % (``kernel_fir``).
 * Cost of one correctable error on each kind of read, against 12 cycles
-  (the ``replay_*`` tests, ``REPLAY_COST`` lines).
+  (the ``replay_*`` tests, ``REPLAY_COST`` lines). At unit level
+  ``dv/unit/fetch`` measures it for fetched words, counting the bundles
+  after the replayed one.
+* The longest refusal of a redirect fetch under a stream of partial DMA
+  writes, against three cycles (``dv/unit/fetch``).
 * DMA wait under continuous unaligned vector loads and stores against 16
   cycles, and the sustained rate against 128 MB/s (``dma_wait``, and at
   unit level ``dv/unit/lsu`` and ``dv/unit/axi``).
@@ -316,8 +361,10 @@ Corner cases of the requirements
        halfword, whose first and last words are partial and lie in two
        banks. One of them is made uncorrectable after the store's check read.
        That word is written with poison and the other normally, ERRIRQ is set
-       and the log names the poisoned word (``replay_straddle_ue``, and
-       ``mem_ecc`` and ``replay_store`` for the check read).
+       and the log names the poisoned word (``replay_straddle_ue``).
+       ``dv/unit/lsu`` also covers the word uncorrectable before the store
+       (the store traps and writes nothing), and ``mem_ecc`` and
+       ``replay_store`` cover the check read.
    * - A second upset during a replay
      - Flip a second bit in the same word between detection and the repair
        read. The bundle must trap with cause ECC and the hold on interrupts
@@ -326,11 +373,14 @@ Corner cases of the requirements
    * - The scrubber, a DMA write and a draining store on one bank word in the
        same cycle
      - Align the three requests on one word and check the final value
-       against the arbiter order. Needs the scrubber.
+       against the arbiter order. ``dv/unit/lsu`` drives the scrubber port
+       itself and checks the grant order (DMA retry, drain, scrubber) and
+       the merged word. The top-level test needs the scrubber.
    * - An interrupt arriving while a bundle replays
      - Raise an enabled interrupt in each cycle from the detection on. It
        must be taken only after the replayed bundle commits, and before the
-       next bundle (``replay_irq``, and ``replay_halt`` for a halt request).
+       next bundle (``replay_irq``, ``ctrl_replay_hold``, and
+       ``replay_halt`` for a halt request).
 
 Review cases
 ------------
@@ -354,7 +404,8 @@ six cases found after the first review get these directed tests:
   ``dv/unit/fetch``).
 * Replay against a program TCM repair: a correctable error in a fetched word
   with a DMA partial write to the same bank, measuring the replay cost
-  (``replay_ptcm_dma``).
+  (``replay_ptcm_dma``, and ``dv/unit/fetch`` with the commit side
+  modelled in the testbench).
 * Trap record: an uncorrectable trap followed by a logged DMA read of a
   poisoned word before the handler reads TREC. TREC must still hold the trap
   (``review_trap_record``).
@@ -388,7 +439,8 @@ directed test, so that the RTL is shown to follow the rule that replaced it.
    * - A program TCM repair ranked above the replay fetch delays it by two
        cycles.
      - Fetched-word correctable error while a DMA partial write holds the
-       program TCM bank, measuring the replay cost (``replay_ptcm_dma``).
+       program TCM bank, measuring the replay cost (``replay_ptcm_dma``,
+       ``dv/unit/fetch``).
    * - An E1 operand without recapture loses a load result that commits
        while the consumer holds.
      - Load, then a consumer of its result in the next bundle, with a DMA
