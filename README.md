@@ -77,10 +77,9 @@ What is in the RTL and exercised by the tests today:
 - A background scrubber that walks both TCMs, and error-injection registers
   that flip chosen bits of a stored word or a pipeline parity bit.
 
-Replay and repair of correctable errors are not built yet, and the scrubber and
-injection reach only part of their targets (see the known issues). Until replay
-exists, a correctable error traps like an uncorrectable one. `doc/known_issues.rst` lists these and every failing test
-and missed target.
+The scrubber and injection reach only part of their targets (see the known
+issues). `doc/known_issues.rst` lists these and every failing test and missed
+target.
 
 ## Running
 
@@ -124,7 +123,7 @@ with it. Targets are the specification's.
 | Longest DMA beat wait under continuous unaligned vector traffic | at most 16 cycles | 5 cycles (`dma_wait`) | `make test` |
 | DMA throughput under the same traffic | at least 128 MB/s | 350.5 MB/s (`dma_wait`) | `make test` |
 | Taken-branch penalty at every target offset | 2 cycles | 2 cycles (`scalar_branch_penalty`) | `make test` |
-| Added cost of one correctable error | at most 12 cycles | not measured, replay is not built | none |
+| Added cost of one correctable error | at most 12 cycles | 8 cycles on every kind of read, 9 under partial DMA writes to the program TCM (`replay_*`) | `make test` |
 | Upset campaign, 10,000 single-bit upsets | 99.5 % corrected and logged, the rest trapped | not run | none |
 | Lint, Verilator `-Wall` and slang | clean | clean | `make lint` |
 | Latches, loops, undriven or multiply driven nets | none | none | `make elab` |
