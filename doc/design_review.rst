@@ -116,8 +116,8 @@ failing case with it.
      - medium
      - The hold ends when the replayed bundle commits or traps.
      - ``replay_second_upset``, ``replay_irq``, ``replay_halt``,
-       ``model/ldsp_pipeline.m``, ``ctrl_replay_hold``, the hold assertions of
-       ``dv/bind/ldsp_repair_sva.sv``
+       ``ctrl_replay_hold``, ``model/ldsp_pipeline.m``, the hold assertions
+       of ``dv/bind/ldsp_repair_sva.sv``
    * - DR-12
      - A DMA beat can lose every cycle to a promoted drain, and loop-back
        redirects can starve DMA on the program TCM, breaking the 16-cycle

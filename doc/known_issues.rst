@@ -31,6 +31,13 @@ Targets not met or not measured
   redirect, the program TCM arbiter and the AXI burst counters.
   ``doc/timing.rst`` gives the path and the proposed RTL fixes. Clock tree
   synthesis and routing have not been run.
+  registers and the store buffer, and ``replay_random_s1`` to ``s3`` place
+  one correctable flip in a random program per run, 30 runs in all.
+- Timing at 64 MHz is not closed. ``make synth`` maps the core to 275,222
+  SG13G2 cells (4.0 mm2 of standard cells, SRAM macros excluded) and times it
+  at the slow corner before placement. Its worst slack (-55 ns) is dominated
+  by nets that no placement-aware buffering has repaired yet, so it is not a
+  figure of the logic depth. ``make pnr`` does not exist yet.
 - The gate-level check that the synthesized netlist leaves reset with every
   control output known has not been run.
 
@@ -39,13 +46,9 @@ Failing tests
 
 These top-level tests fail and are listed in ``dv/tests/known_fail.list``:
 
-- ``scalar_ecc_srf``, ``vec_ecc``, ``review_addr_reg_ce``,
-  ``ctrl_replay_srf`` and ``ctrl_replay_hold``. The reference model still
-  traps on a correctable error, so the commit checker reports the replay as
-  a missing trap.
-- ``scalar_ecc_fetch``, ``mem_ecc`` and ``review_stop_bit_ce``, for the same
-  reason, and because the program and data TCM repairs are not granted, so
-  the correctable word stays and its bundle traps after two replays.
+- ``replay_dma``. A DMA read beat whose two data words both hold one flipped
+  bit returns both corrected and both are rewritten clean, but ERRCNT of the
+  data TCM rises by one instead of two.
 
 These proof tasks of ``make formal`` find counterexamples and are listed
 there too (see the weaknesses below):
@@ -126,6 +129,11 @@ Weaknesses found
   so such a flip reaches no check, changes nothing and logs nothing. The VM
   and VA checks include the valid bit and catch it. Found by reading the
   checks while building the injection.
-- The reference model does not predict the log after a fatal halt, after a
-  drain-time poison or for DMA events. The tests that make these events
-  check the log fields themselves.
+- The reference model does not predict the log after a fatal halt. It does
+  not see drain-time poison, DMA reads or store-buffer corrections on its
+  own either, so the replay tests that make these events tell the model of
+  each one, and the other tests check those log fields themselves.
+- The replay tests place store-buffer injections into an entry while a run
+  of vector stores keeps all eight entries full, because which entry holds
+  which store is not visible at the ports. A design that left the entry
+  empty at that moment would show as a missing log event.

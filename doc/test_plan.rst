@@ -34,8 +34,8 @@ Status
    * - Random programs
      - written, five flavours on fixed seeds
    * - Unit testbenches
-     - fetch, lsu, vmac, secded, axi, dma, apb, scrub, common, tmr, ctrl and
-       the model self-test (iss)
+     - fetch, lsu, vmac, secded, axi, dma, apb, scrub, common, tmr, ctrl
+       and the model self-test (iss)
    * - Kernel tests against NumPy
      - written for the FIR, dot products and the radix-4 FFT
    * - Target measurements
@@ -366,7 +366,9 @@ specification's limit.
 * MAC-slot use in the steady state of the FIR, from MACBUSY and CYCLES,
   against 85 % (``kernel_fir``).
 * Cost of one correctable error on each kind of read, against 12 cycles
-  (the ``replay_*`` tests, ``REPLAY_COST`` lines).
+  (the ``replay_*`` tests, ``REPLAY_COST`` lines). At unit level
+  ``dv/unit/fetch`` measures it for fetched words, counting the bundles
+  after the replayed one.
 * The longest refusal of a redirect fetch under a stream of partial DMA
   writes, against three cycles (``dv/unit/fetch``).
 * DMA wait under continuous unaligned vector loads and stores against 16
@@ -444,8 +446,10 @@ Corner cases of the requirements
        halfword, whose first and last words are partial and lie in two
        banks. One of them is made uncorrectable after the store's check read.
        That word is written with poison and the other normally, ERRIRQ is set
-       and the log names the poisoned word (``replay_straddle_ue``, and
-       ``mem_ecc`` and ``replay_store`` for the check read).
+       and the log names the poisoned word (``replay_straddle_ue``).
+       ``dv/unit/lsu`` also covers the word uncorrectable before the store
+       (the store traps and writes nothing), and ``mem_ecc`` and
+       ``replay_store`` cover the check read.
    * - A second upset during a replay
      - Flip a second bit in the same word between detection and the repair
        read. The bundle must trap with cause ECC and the hold on interrupts
@@ -462,7 +466,8 @@ Corner cases of the requirements
    * - An interrupt arriving while a bundle replays
      - Raise an enabled interrupt in each cycle from the detection on. It
        must be taken only after the replayed bundle commits, and before the
-       next bundle (``replay_irq``, and ``replay_halt`` for a halt request).
+       next bundle (``replay_irq``, ``ctrl_replay_hold``, and
+       ``replay_halt`` for a halt request).
 
 Review cases
 ------------
@@ -486,7 +491,8 @@ six cases found after the first review get these directed tests:
   ``dv/unit/fetch``).
 * Replay against a program TCM repair: a correctable error in a fetched word
   with a DMA partial write to the same bank, measuring the replay cost
-  (``replay_ptcm_dma``).
+  (``replay_ptcm_dma``, and ``dv/unit/fetch`` with the commit side
+  modelled in the testbench).
 * Trap record: an uncorrectable trap followed by a logged DMA read of a
   poisoned word before the handler reads TREC. TREC must still hold the trap
   (``review_trap_record``).
@@ -522,7 +528,8 @@ directed test, so that the RTL is shown to follow the rule that replaced it.
    * - A program TCM repair ranked above the replay fetch delays it by two
        cycles.
      - Fetched-word correctable error while a DMA partial write holds the
-       program TCM bank, measuring the replay cost (``replay_ptcm_dma``).
+       program TCM bank, measuring the replay cost (``replay_ptcm_dma``,
+       ``dv/unit/fetch``).
    * - An E1 operand without recapture loses a load result that commits
        while the consumer holds.
      - Load, then a consumer of its result in the next bundle, with a DMA

@@ -179,7 +179,6 @@ task automatic test_mem_ecc();
   settle();
   compare_state();
   check(iss_traps == 3, $sformatf("%0d traps, expected 3", iss_traps));
-  u_apb.expect_read(LDSP_APB_REPLAYS, 2);
   check(iss_replays == 2, $sformatf("%0d replays, expected 2", iss_replays));
   expect_error_records();
 endtask

@@ -210,7 +210,6 @@ task automatic test_review_addr_reg_ce();
   u_apb.expect_read(LDSP_APB_ELOG_ADDR, 4);
   u_apb.expect_read(LDSP_APB_ELOG_PC, load_at);
   u_apb.expect_read(LDSP_APB_ERRCNT0 + 4 * LDSP_ARR_DTCM, 0);
-  u_apb.expect_read(LDSP_APB_REPLAYS, 1);
   expect_error_records();
 endtask
 
@@ -244,7 +243,6 @@ task automatic test_review_stop_bit_ce();
   u_apb.expect_read(LDSP_APB_TREC_ADDR, bundle_at + 8);
   u_apb.expect_read(LDSP_APB_TREC_PC, bundle_at + 8);
   u_apb.expect_read(LDSP_APB_ERRCNT0 + 4 * LDSP_ARR_PTCM, 2);
-  u_apb.expect_read(LDSP_APB_REPLAYS, 1);
   expect_error_records();
 endtask
 

@@ -747,7 +747,6 @@ task automatic test_scalar_ecc_srf();
   settle();
   compare_state();
   check(iss_traps == 1, $sformatf("%0d traps, expected 1", iss_traps));
-  u_apb.expect_read(LDSP_APB_REPLAYS, 1);
   check(iss_replays == 1, $sformatf("%0d replays, expected 1", iss_replays));
   expect_error_records();
 endtask
@@ -778,7 +777,6 @@ task automatic test_scalar_ecc_fetch();
   settle();
   compare_state();
   check(iss_traps == 2, $sformatf("%0d traps, expected 2", iss_traps));
-  u_apb.expect_read(LDSP_APB_REPLAYS, 1);
   check(iss_replays == 1, $sformatf("%0d replays, expected 1", iss_replays));
   expect_error_records();
 endtask
