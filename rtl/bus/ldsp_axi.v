@@ -63,7 +63,11 @@ module ldsp_axi #(
     output reg                axi_err_ue,
     output reg [         3:0] axi_err_array,
     output reg [        31:0] axi_err_addr,
-    output reg [         7:0] axi_err_syn
+    output reg [         7:0] axi_err_syn,
+    output reg                axi_err2_valid,  // second word of a data TCM read beat
+    output reg                axi_err2_ue,
+    output reg [        31:0] axi_err2_addr,
+    output reg [         6:0] axi_err2_syn
 );
 
   `include "ldsp_params.vh"
@@ -234,6 +238,26 @@ module ldsp_axi #(
   );
   wire [EVENT_W-1:0] wr_event = dma_event(1'b1, 1'b1, wr_word_q2, dt_dma_syn, pt_dma_syn);
   wire rd_event_valid = (rd_dt_q2 & (dt_dma_ce | dt_dma_ue)) | (rd_pt_q2 & (pt_dma_ce | pt_dma_ue));
+
+  // SECOND READ WORD
+  // A data TCM read beat whose two words both fail reports the high word in its own slot, so
+  // that both count. The slot needs each word's class, which the bank reports only as a pair.
+  function syndrome_correctable;
+    input [6:0] syn;
+    reg [2:0] weight;
+    integer bit_index;
+    begin
+      weight = 3'd0;
+      for (bit_index = 0; bit_index < 7; bit_index = bit_index + 1)
+      weight = weight + {2'b00, syn[bit_index]};
+      syndrome_correctable = (weight == 3'd1) ||
+          ((weight == 3'd3) && (syn != 7'h64) && (syn != 7'h68) && (syn != 7'h70));
+    end
+  endfunction
+
+  wire rd_both = rd_dt_q2 && (dt_dma_syn[6:0] != 7'd0) && (dt_dma_syn[13:7] != 7'd0);
+  wire rd_low_ue = !syndrome_correctable(dt_dma_syn[6:0]);
+  wire rd_high_ue = !syndrome_correctable(dt_dma_syn[13:7]);
   wire wr_event_valid = wr_dt_q2 & dt_dma_ue;
 
   // Read events go out at once. Write events wait in a FIFO, and DTCM writes stop
@@ -272,12 +296,20 @@ module ldsp_axi #(
       axi_err_array <= LDSP_ARR_NONE;
       axi_err_addr  <= 32'd0;
       axi_err_syn   <= 8'd0;
+      axi_err2_valid <= 1'b0;
+      axi_err2_ue    <= 1'b0;
+      axi_err2_addr  <= 32'd0;
+      axi_err2_syn   <= 7'd0;
     end else begin
       axi_err_valid <= rd_event_valid | ~efifo_empty;
-      axi_err_ue    <= out_event[EV_UE];
+      axi_err_ue    <= (rd_event_valid && rd_both) ? rd_low_ue : out_event[EV_UE];
       axi_err_array <= out_event[EV_ARRAY_LO+:4];
       axi_err_addr  <= {{(32 - EV_ADDR_W) {1'b0}}, out_event[EV_ADDR_LO+:EV_ADDR_W]};
       axi_err_syn   <= out_event[EV_SYN_LO+:8];
+      axi_err2_valid <= rd_event_valid && rd_both;
+      axi_err2_ue    <= rd_high_ue;
+      axi_err2_addr  <= {{(32 - EV_ADDR_W) {1'b0}}, rd_word_q2[17:3], 3'b100};
+      axi_err2_syn   <= dt_dma_syn[13:7];
     end
   end
 

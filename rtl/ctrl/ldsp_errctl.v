@@ -29,6 +29,10 @@ module ldsp_errctl (
     input wire [ 3:0] axi_err_array,
     input wire [31:0] axi_err_addr,
     input wire [ 7:0] axi_err_syn,
+    input wire        axi_err2_valid,
+    input wire        axi_err2_ue,
+    input wire [31:0] axi_err2_addr,
+    input wire [ 6:0] axi_err2_syn,
 
     // DRAIN AND DMA READ-MODIFY-WRITE POISON, TWO DATA TCM SLOTS
     input wire [ 1:0] dt_poison_ev,
@@ -101,7 +105,7 @@ module ldsp_errctl (
   localparam integer RecTrap = RecUe + 1;
   localparam integer RecW = RecTrap + 1;
 
-  localparam integer NSources = 11;
+  localparam integer NSources = 12;
   localparam integer SrcCommit = 0;  // the only source of precise traps
   localparam integer CountW = 4;
 
@@ -123,6 +127,7 @@ module ldsp_errctl (
     ls_sb_err_ev,
     pt_poison_ev,
     dt_poison_ev,
+    axi_err2_valid,
     axi_err_valid,
     cm_rev_valid,
     cm_ev_valid
@@ -202,6 +207,17 @@ module ldsp_errctl (
       dt_poison_syn[6:0],
       no_pc
     },
+    {
+      1'b0,
+      axi_err2_ue,
+      LDSP_ARR_DTCM,
+      LDSP_SRC_DMA,
+      LDSP_SLOT_SB,
+      axi_err2_addr,
+      1'b0,
+      axi_err2_syn,
+      no_pc
+    },
     {1'b0, axi_err_ue, axi_err_array, LDSP_SRC_DMA, LDSP_SLOT_SB, axi_err_addr, axi_err_syn, no_pc},
     {
       1'b0,
@@ -262,7 +278,7 @@ module ldsp_errctl (
   wire trap_event = cm_ev_valid && cm_ev_trap;
   wire elog_live = elog_valid_q && !apb_elog_clr[ClrElog];
   wire trec_live = trec_valid_q && !apb_elog_clr[ClrTrec];
-  wire errirq_set = cm_fatal_ev || (axi_err_valid && axi_err_ue) || (|dt_poison_ev) ||
+  wire errirq_set = cm_fatal_ev || (axi_err_valid && axi_err_ue) || (axi_err2_valid && axi_err2_ue) || (|dt_poison_ev) ||
       pt_poison_ev || (ls_sb_err_ev && ls_sb_err_ue) || (|(scr_ev_valid & scr_ev_ue));
 
   always @(posedge clk or negedge rst_n) begin
