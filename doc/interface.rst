@@ -372,7 +372,9 @@ When several events arrive in one cycle, all of them count in ERRCNT,
 OVERFLOW is set, and ELOG keeps the highest-ranked one: a precise trap first,
 then an uncorrectable event, and among equals the first of commit,
 control-register check, AXI, data TCM drain, program TCM write, store buffer,
-scrubber and fatal halt.
+scrubber and fatal halt. The committed PC and control registers report at
+most two failing words in one cycle. A third one is reported in a later
+cycle, unless a commit overwrites it first.
 An event that causes a precise ECC trap also writes the trap record (TREC).
 TREC is written only when its VALID bit is clear. A trap while it is set only
 sets TREC OVERFLOW, so the first trap's record is kept until software clears
@@ -612,9 +614,13 @@ and the scrubber. The outcomes seen at the ports follow.
        redirect fetch, then a repair, an injection, a redirect fetch that has
        waited three cycles, a DMA beat that lost twice, a redirect fetch, a
        DMA beat that lost once, a sequential fetch, a fresh DMA beat and the
-       scrubber. While a replay refetches, DMA waits for the replayed
-       bundle's lines. A stream of partial DMA writes therefore delays a
-       redirect fetch by at most five cycles.
+       scrubber. A read-modify-write needs the bank only for its read and
+       its write, and fetch may read the bank in the cycle between them.
+       While a replay refetches, DMA waits for the replayed bundle's lines.
+       A stream of partial DMA writes delays a redirect fetch by at most
+       three cycles (the writes of the two beats granted just before it, then
+       the grant of the next beat), because only a beat that has lost twice
+       can take a bank from a waiting redirect.
    * - An injection and any other access on its target word
      - The injection reads the stored code word, flips the masked bits and
        writes it back while holding the bank (TCMs), or flips the bits after
@@ -684,6 +690,15 @@ word: 16,384 cycles for the data TCM and 4,096 for the program TCM at INTERVAL
 0. The program walk visits every 64-bit word, and PPOS shows bits 11:2 of the
 next word index, that is its row within the two line banks.
 
+A new INTERVAL applies to the word that a walk is waiting for, and a walk
+that is enabled after a pause of at least INTERVAL cycles requests at once.
+Clearing an enable withdraws a request that has not been granted. A pass
+count increments in the cycle after the read of the last word is granted,
+when the position shows 0 again. A finding sets its SCRUB_STAT flag three
+cycles after its read was granted. A write of SCRUB_CTRL in that cycle clears
+the flags first, so the new finding stays flagged, and a write of SCRUB_PASS
+in the cycle in which a pass ends leaves that count at 1.
+
 Error injection
 ---------------
 
@@ -742,4 +757,14 @@ injection registers while ARMED is set change the injection that will fire.
 An ARRAY of NONE or an index outside the array fires in the next cycle and
 changes nothing. The injection writes only the raw code word, so no read
 bypasses its check.
+
+A TCM byte address that is not aligned to its word is outside the array. A
+PIPE injection flips the register as it stands in the cycle in which it
+fires, as an upset at the clock edge that starts that cycle would, so the
+flip travels with the bundle that the stage holds. A PIPE injection with no
+mask bit set fires and flips nothing. A write to INJ_ARM in the cycle in which
+an injection fires does not stop it, and the written value then decides
+whether a new injection is armed. A TCM injection that is waiting for its
+bank takes a write of the injection registers from the next cycle, and a
+write of 0 to INJ_ARM withdraws it.
 

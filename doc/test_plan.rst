@@ -34,7 +34,7 @@ Status
    * - Random programs
      - written, five flavours on fixed seeds
    * - Unit testbenches
-     - fetch, lsu, vmac, secded, axi, dma, apb, common and tmr
+     - fetch, lsu, vmac, secded, axi, dma, apb, scrub, common, tmr and ctrl
    * - Kernel tests against NumPy
      - written for the FIR, dot products and the radix-4 FFT
    * - Target measurements
@@ -77,6 +77,12 @@ Top-level directed tests
    * - ``scalar_ecc_srf``, ``scalar_ecc_fetch``, ``scalar_parity``
      - upsets in the scalar file, in fetched words and in every parity-covered
        pipeline register, with the log and trap record checked
+   * - ``inject_parity``
+     - an injection through APB into every parity-covered pipeline register
+       while a program runs, each firing once and refetching with PIPE logged
+   * - ``scrub_walk``
+     - both scrubber walks over clean TCMs, pass counts, and a correctable
+       and an uncorrectable program word found
    * - ``scalar_reset``
      - reset in mid-run and an access in the first cycle after reset
    * - ``scalar_issue_rate``
@@ -115,6 +121,14 @@ Top-level directed tests
    * - ``hold_mac_chain_sweep``
      - the same hold swept over a MAC chain with vector loads and over a
        MAC then read-out chain
+   * - ``ctrl_replay_srf``
+     - correctable scalar register reads replay once, the replayed bundle
+       commits eight cycles after the replay, the registers are rewritten
+       clean, and the end bundle of a single-pass inner loop replays with the
+       outer loop active
+   * - ``ctrl_replay_hold``
+     - an interrupt, the halt line and CTRL.HALT arriving during a replay
+       wait until the replayed bundle has committed
    * - ``apb_map``
      - reset value, access rule and reserved bits of every APB register,
        PSLVERR with PRDATA 0 on every unmapped word offset, PSLVERR and no
@@ -194,12 +208,21 @@ Unit testbenches
      - sequential streams, branches, loops and nested loops, transfers in a
        loop body, a squash at every cycle of a loop run, wrap at the top of
        the program TCM, straddling bundles, random streams, DMA traffic and
-       planted bit flips
+       planted bit flips, replay of a fetched word with substitution of the
+       corrected word (line-crossing bundles, loop bodies, a partial DMA
+       write holding a bank at the replay), program TCM repair, DMA-read
+       rewrite, injection into the program TCM and the fetch buffer, scrub
+       reads, and a partial DMA stream against redirects
    * - ``dv/unit/lsu``
      - vector accesses at every offset, scalar sizes, overlap holds, a full
        store buffer, exceptions, AGU modes, read errors, store-buffer entry
        upsets and parity, poison from DMA, random traffic with DMA and
-       upsets, and the longest DMA wait against 16 cycles
+       upsets, and the longest DMA wait against 16 cycles. Driven directly
+       at the data TCM ports: repairs of correctable, clean and
+       uncorrectable words, a DMA write between the finding and the repair,
+       the rewrite after DMA reads, one- and two-bit injections, scrubber
+       reads one at a time and back to back, two drains that each poison two
+       words, and store-buffer injection into data and address words
    * - ``dv/unit/vmac``
      - read-out rounding, accumulate saturation, back-to-back chains, random
        operations with E1 holds and squashes, accumulator read errors,
@@ -208,13 +231,31 @@ Unit testbenches
      - the codec for K = 32, 40 and 64
    * - ``dv/unit/axi``, ``dv/unit/dma``
      - bursts of every type and size, strobes, DECERR and SLVERR, error
-       events, backpressure, throughput and reset in mid-burst
+       events, the rewrite of a word that a DMA read found correctable,
+       backpressure, throughput and reset in mid-burst
    * - ``dv/unit/apb``
-     - the register map, access types and PSLVERR
+     - the register map, access types, PSLVERR, the write strobes of the
+       scrubber and injection registers, transfers in reset and in the first
+       cycle after it
+   * - ``dv/unit/scrub``
+     - the scrubber and injection units behind the APB slave, against a
+       register-level model checked in every cycle: walk order and spacing
+       at several intervals, bank backpressure, stop and resume, findings and
+       event slots, flag and pass clears that meet a finding or a wrap,
+       injection timing into every array, TCM grants, parity stages, out of
+       range indices, disarm, an ARM write that meets a firing, random
+       register traffic and reset in mid-walk
    * - ``dv/unit/common``
      - SRAM wrapper, macro models and synchronizer
    * - ``dv/unit/tmr``
      - the triplicated store-buffer flags in the synthesized netlist
+   * - ``dv/unit/ctrl``
+     - the repair sequencer's request order, hold and merging of repeated
+       words under random grant delays and a long-held head, the scalar
+       file repair of correctable, uncorrectable and clean words, flop and
+       control-word injection behind a write, two and three control-word
+       upsets in one cycle, and error counting of scrubber, poison,
+       control-word and replay events with the clear-first rule
 
 Kernels against NumPy
 ---------------------
@@ -236,7 +277,11 @@ specification's limit.
   against 85 % (``kernel_fir``).
 * Cost of one correctable error on each kind of read (each array, a fetched
   word in a line-crossing bundle, under DMA traffic to the same TCM), against
-  12 cycles. It needs replay. Until then correctable errors trap.
+  12 cycles. At unit level ``dv/unit/fetch`` measures it for fetched words,
+  counting the bundles after the replayed one. The top-level measurement
+  needs replay in commit. Until then correctable errors trap.
+* The longest refusal of a redirect fetch under a stream of partial DMA
+  writes, against three cycles (``dv/unit/fetch``).
 * DMA wait under continuous unaligned vector loads and stores against 16
   cycles, and the sustained rate against 128 MB/s (``dma_wait``, and at
   unit level ``dv/unit/lsu`` and ``dv/unit/axi``), again with the scrubber
@@ -308,8 +353,10 @@ Corner cases of the requirements
        halfword, whose first and last words are partial and lie in two
        banks. One of them is made uncorrectable after the store's check read.
        That word is written with poison and the other normally, ERRIRQ is set
-       and the log names the poisoned word. Not
-       written yet at top level (``mem_ecc`` covers the check read).
+       and the log names the poisoned word. ``dv/unit/lsu`` covers it with
+       the upset made after the check read, and with the word uncorrectable
+       before the store (the store traps and writes nothing). Not written
+       yet at top level (``mem_ecc`` covers the check read).
    * - A second upset during a replay
      - Flip a second bit in the same word between detection and the repair
        read. The bundle must trap with cause ECC and the hold on interrupts
@@ -321,10 +368,14 @@ Corner cases of the requirements
        store's check read. The word reached by the walk is stepped across the
        drain and the DMA beat. Every order must end with all written bytes,
        the flip corrected and clean check bits
-       (``scrub_meet_drain_dma``).
+       (``scrub_meet_drain_dma``). ``dv/unit/lsu`` drives the scrubber port
+       itself and checks the grant order (DMA retry, drain, scrubber) and
+       the merged word.
    * - An interrupt arriving while a bundle replays
-     - Raise an enabled interrupt in the cycle after detection. It must be
-       taken only after the replayed bundle commits. Needs replay.
+     - Raise an enabled interrupt during the replay. It must be taken only
+       after the replayed bundle commits (``ctrl_replay_hold``, which raises
+       it three cycles after detection because of the checker's interrupt
+       latency limit).
 
 Review cases
 ------------
@@ -347,8 +398,8 @@ six cases found after the first review get these directed tests:
   ``scalar_loop_exit`` and the transfers in a loop body of
   ``dv/unit/fetch``).
 * Replay against a program TCM repair: a correctable error in a fetched word
-  with a DMA partial write to the same bank, measuring the replay cost.
-  Needs replay.
+  with a DMA partial write to the same bank, measuring the replay cost
+  (``dv/unit/fetch``, with the commit side modelled in the testbench).
 * Trap record: an uncorrectable trap followed by a logged DMA read of a
   poisoned word before the handler reads TREC. TREC must still hold the trap
   (``review_trap_record``).
@@ -384,7 +435,7 @@ directed test, so that the RTL is shown to follow the rule that replaced it.
    * - A program TCM repair ranked above the replay fetch delays it by two
        cycles.
      - Fetched-word correctable error while a DMA partial write holds the
-       program TCM bank, measuring the replay cost. Needs replay.
+       program TCM bank, measuring the replay cost (``dv/unit/fetch``).
    * - An E1 operand without recapture loses a load result that commits
        while the consumer holds.
      - Load, then a consumer of its result in the next bundle, with a DMA

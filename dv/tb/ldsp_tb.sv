@@ -425,6 +425,8 @@ module ldsp_tb;
   `include "ldsp_tests_random.svh"
   `include "ldsp_tests_review.svh"
   `include "ldsp_tests_hold.svh"
+  `include "ldsp_tests_ctrl.svh"
+  `include "ldsp_tests_inject.svh"
   `include "ldsp_tests_apb.svh"
   `include "ldsp_tests_scrub.svh"
   `include "ldsp_tests_campaign.svh"
@@ -447,6 +449,8 @@ module ldsp_tb;
     if (!known) random_test(name, known);
     if (!known) review_test(name, known);
     if (!known) hold_test(name, known);
+    if (!known) ctrl_test(name, known);
+    if (!known) inject_test(name, known);
     if (!known) apb_test(name, known);
     if (!known) scrub_test(name, known);
     if (!known) campaign_test(name, known);

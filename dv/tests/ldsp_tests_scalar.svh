@@ -745,7 +745,8 @@ task automatic test_scalar_ecc_srf();
   wait_until_halted(2000);
   settle();
   compare_state();
-  check(iss_traps == 2, $sformatf("%0d traps, expected 2", iss_traps));
+  check(iss_traps == 1, $sformatf("%0d traps, expected 1", iss_traps));
+  u_apb.expect_read(LDSP_APB_REPLAYS, 1);
   expect_error_records();
 endtask
 
@@ -774,7 +775,8 @@ task automatic test_scalar_ecc_fetch();
   wait_until_halted(2000);
   settle();
   compare_state();
-  check(iss_traps == 3, $sformatf("%0d traps, expected 3", iss_traps));
+  check(iss_traps == 2, $sformatf("%0d traps, expected 2", iss_traps));
+  u_apb.expect_read(LDSP_APB_REPLAYS, 1);
   expect_error_records();
 endtask
 
@@ -957,8 +959,14 @@ task automatic test_scalar_apb();
   u_apb.write(LDSP_APB_PC, 32'h1, slverr);
   check(slverr, "write to PC gave no PSLVERR");
   u_apb.expect_read(12'h018, 32'h0, 32'hffff_ffff, 1);
-  u_apb.expect_read(LDSP_APB_SCRUB_CTRL, 32'h0, 32'hffff_ffff, 1);
-  u_apb.expect_read(LDSP_APB_INJ_ARRAY, 32'h0, 32'hffff_ffff, 1);
+  u_apb.expect_read(LDSP_APB_SCRUB_CTRL, 32'h0);
+  u_apb.expect_read(LDSP_APB_SCRUB_STAT, 32'h0);
+  u_apb.expect_read(LDSP_APB_SCRUB_PASS, 32'h0);
+  u_apb.write(LDSP_APB_SCRUB_STAT, 32'h1, slverr);
+  check(slverr, "write to SCRUB_STAT gave no PSLVERR");
+  u_apb.expect_read(LDSP_APB_INJ_ARRAY, 32'h0);
+  u_apb.expect_read(LDSP_APB_INJ_ARM, 32'h0);
+  u_apb.expect_read(12'h0d4, 32'h0, 32'hffff_ffff, 1);
   u_apb.expect_read(LDSP_APB_REPLAYS, 32'h0);
 
   load_program();

@@ -75,20 +75,27 @@ module ldsp_vmac_tb;
       .vm_aerr_lane_c (vm_aerr_lane_c),
       .vm_aerr_syn_c  (vm_aerr_syn_c),
       .vm_busy_e1     (vm_busy_e1),
-      .vm_par_err_c   (vm_par_err_c)
+      .vm_par_err_c   (vm_par_err_c),
+      .ij_par_fire    (1'b0),
+      .ij_index       (6'd0)
   );
 
   ldsp_acc u_acc (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .acc_raddr(vm_acc_raddr_e2),
-      .acc_rdata(acc_rdata),
-      .acc_rce  (acc_rce),
-      .acc_rue  (acc_rue),
-      .acc_rsyn (acc_rsyn),
-      .acc_we   (vm_acc_we_c),
-      .acc_waddr(vm_acc_idx_c),
-      .acc_wdata(vm_acc_data_c)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .acc_raddr (vm_acc_raddr_e2),
+      .acc_rdata (acc_rdata),
+      .acc_rce   (acc_rce),
+      .acc_rue   (acc_rue),
+      .acc_rsyn  (acc_rsyn),
+      .acc_we    (vm_acc_we_c),
+      .acc_waddr (vm_acc_idx_c),
+      .acc_wdata (vm_acc_data_c),
+      .rp_acc_req(1'b0),
+      .rp_acc_idx(6'd0),
+      .ij_fire   (1'b0),
+      .ij_index  (16'd0),
+      .ij_mask   (47'd0)
   );
 
   // REFERENCE MODEL
