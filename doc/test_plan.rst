@@ -171,7 +171,7 @@ Top-level directed tests
        words injected ahead of the core's loads so that it replays
    * - ``weak_ptcm_redirect``
      - a stream of partial DMA writes to one program TCM bank while a loop
-       takes a branch every iteration. No redirect waits more than five
+       takes a branch every iteration. No redirect waits more than three
        cycles beyond the branch cost
    * - ``weak_drain_poison``
      - two drains in a row that each find two poisoned edge words log and

@@ -1175,8 +1175,8 @@ task automatic dma_wait_measure(string label, bit scrub, bit inject);
 endtask
 
 // FORMER WEAKNESSES
-// Partial DMA writes to one program word, back to back, while a loop takes a branch every
-// third bundle. The redirect after each branch may wait at most five cycles for the bank.
+// Partial DMA writes to one program word, back to back, while a loop takes a branch in every
+// pass. The redirect after each branch may wait at most three cycles for the bank.
 task automatic test_weak_ptcm_redirect();
   int at;
   int branch_at;
@@ -1222,7 +1222,7 @@ task automatic test_weak_ptcm_redirect();
            worst);
   $display("MEASURE redirect_wait_partial_dma %0d", worst - 2);
   check(branches >= 290, $sformatf("only %0d taken branches", branches));
-  check(worst - 2 <= 5, $sformatf("a redirect fetch waited %0d cycles beyond the branch cost",
+  check(worst - 2 <= 3, $sformatf("a redirect fetch waited %0d cycles beyond the branch cost",
                                   worst - 2));
   compare_ptcm(DMA_PTCM_FREE, DMA_PTCM_END);
 endtask
