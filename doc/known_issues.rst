@@ -47,6 +47,13 @@ These top-level tests fail and are listed in ``dv/tests/known_fail.list``:
   reason, and because the program and data TCM repairs are not granted, so
   the correctable word stays and its bundle traps after two replays.
 
+- ``inject_srf``, ``inject_vrf``, ``inject_acc``, ``inject_dtcm``,
+  ``inject_ptcm``, ``inject_fbuf``, ``inject_arm``, ``scrub_meet_repair``,
+  ``dma_wait_inject`` and the ``campaign_s`` seeds whose upset the program
+  reads. They expect correctable errors to replay in the reference model and
+  in the commit checker, which is not the case yet. With a model that
+  replays they pass.
+
 Weaknesses found
 ----------------
 
@@ -75,6 +82,13 @@ Weaknesses found
   so such a flip reaches no check, changes nothing and logs nothing. The VM
   and VA checks include the valid bit and catch it. Found by reading the
   checks while building the injection.
+- The testbench has no backdoor into the fetch buffer or the store buffer,
+  so the upset campaign reaches them through the APB injection. A flip there
+  that lands in a word already decoded or in an empty entry changes nothing
+  and is counted as overwritten.
+- The campaign flips register files and TCM words while the core is halted
+  for a moment by CTRL.HALT, so an upset never lands on a read in flight.
+  Those cases are covered only by the directed injection tests.
 - The reference model does not predict the log after a fatal halt, after a
   drain-time poison or for DMA events. The tests that make these events
   check the log fields themselves.

@@ -20,6 +20,7 @@ if [ ! -x "$tbdir/Vldsp_tb" ] || [ -n "$(find "$root/rtl" "$root/dv" -newer "$tb
     -Mdir "$tbdir" -o Vldsp_tb) > "$tbdir/build.log" 2>&1 || { tail -30 "$tbdir/build.log"; exit 1; }
 fi
 
+cd "$root"
 run_one() {
   local seed=$1 log=$out/logs/campaign_s$1.log
   timeout 900 "$tbdir/Vldsp_tb" +TEST=campaign_s"$seed" +verilator+seed+"$seed" \

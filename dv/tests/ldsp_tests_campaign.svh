@@ -201,19 +201,19 @@ task automatic test_campaign(int seed);
   run_cycles = cycle - run_start;
   settle();
 
-  // end state and kernel outputs, then a last read of a TCM word that nothing read
+  // a last read of a TCM word that nothing read, then the end state and kernel outputs
+  log_before = test_errors;
+  if (!hang && (array == LDSP_ARR_PTCM || array == LDSP_ARR_DTCM))
+    campaign_scrub(array, word, seed % 10 == 0, found);
   data_errors = iss_check_errors;
   if (!hang) begin
     int previous = test_errors;
     compare_state();
     if (kernel != KERNEL_RANDOM && iss_trec_info == 0 && !fatal) check_outputs(kernel);
     data_errors += test_errors - previous;
+    log_before += test_errors - previous;
   end
-  log_before = test_errors;
-  if (!hang && (array == LDSP_ARR_PTCM || array == LDSP_ARR_DTCM))
-    campaign_scrub(array, word, seed % 10 == 0, found);
 
-  // the log, against the model for the arrays it tracks and against the upset for the rest
   if (!hang) begin
     case (array)
       LDSP_ARR_PIPE, LDSP_ARR_CTRL, LDSP_ARR_FBUF, LDSP_ARR_STBUF: begin

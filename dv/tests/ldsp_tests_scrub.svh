@@ -696,8 +696,8 @@ task automatic test_scrub_dtcm();
 
   apb_write(LDSP_APB_SCRUB_CTRL, SCRUB_DEN);
   scrub_wait_pass(0, 1, 40000);
-  apb_write(LDSP_APB_SCRUB_CTRL, 32'h0);
   read_apb(LDSP_APB_SCRUB_STAT, stat);
+  apb_write(LDSP_APB_SCRUB_CTRL, 32'h0);
   check(stat[28] && stat[30] && !stat[29] && !stat[31],
         $sformatf("SCRUB_STAT %08h after a data pass with fixes and poison", stat));
   apb_expect(LDSP_APB_ERRCNT0 + 4 * LDSP_ARR_DTCM, 32'd7);
@@ -774,8 +774,8 @@ task automatic test_scrub_ptcm();
 
   apb_write(LDSP_APB_SCRUB_CTRL, SCRUB_PEN);
   scrub_wait_pass(1, 1, 12000);
-  apb_write(LDSP_APB_SCRUB_CTRL, 32'h0);
   read_apb(LDSP_APB_SCRUB_STAT, stat);
+  apb_write(LDSP_APB_SCRUB_CTRL, 32'h0);
   check(stat[29] && stat[31] && !stat[28] && !stat[30] && stat[13:0] == 0,
         $sformatf("SCRUB_STAT %08h after a program pass", stat));
   apb_expect(LDSP_APB_ERRCNT0 + 4 * LDSP_ARR_PTCM, 32'd6);
@@ -904,8 +904,8 @@ endtask
 // The scrubber, a draining sub-word store and a partial DMA write on one word. The walk at
 // INTERVAL 0 reaches word w about w cycles after its enable, so stepping the word steps the
 // scrubber's arrival against the store's drain and the DMA beat. Each trial flips one bit of
-// the word just after the store commits (after its check read), so whichever request reads
-// first finds it correctable. The store writes byte 0, DMA bytes 2 and 3, and the flip sits
+// the word when the bundle ahead of the store commits, after the store's check read and
+// before its drain, so whichever request reads first finds it correctable. The store writes byte 0, DMA bytes 2 and 3, and the flip sits
 // in byte 1, so every order ends in one value.
 function automatic void asm_meet_store(int addr);
   asm_prologue();
@@ -936,7 +936,7 @@ task automatic meet_trial(int word, int dma_delay, bit with_scrub, string what);
   iss_check_on = 1;
   if (with_scrub) apb_write(LDSP_APB_SCRUB_CTRL, SCRUB_DEN);
   start_core();
-  wait_commit_of(store_at, 1, what, 5000);
+  wait_commit_of(store_at - 4, 40, what, 5000);
   flip_dtcm(word, 39'h1 << 9);
   repeat (dma_delay) @(posedge clk);
   burst = axi_new(1'b1, 4 * (word & ~1), 1, 3, AXI_INCR);
