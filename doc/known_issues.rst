@@ -53,6 +53,11 @@ These top-level tests fail and are listed in ``dv/tests/known_fail.list``:
   reads. They expect correctable errors to replay in the reference model and
   in the commit checker, which is not the case yet. With a model that
   replays they pass.
+- ``scrub_meet_drain_dma``. A one-bit flip placed in a data word after a
+  byte store's check read and before its drain, with a partial DMA write to
+  the same word, ends corrected but with no event in ERRCNT or ELOG, in all
+  39 trials and also without the scrubber. The drain's or the DMA write's
+  read-modify-write corrects the word without logging it.
 
 Weaknesses found
 ----------------
