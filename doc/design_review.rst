@@ -43,8 +43,8 @@ failing case with it.
      - high
      - Every program TCM read-modify-write holds the bank from read to
        write, and the scrubber writes only a word it found correctable.
-     - ``model/ldsp_bankword.m``, ``scrub_dma_write``,
-       ``scrub_meet_drain_dma``, ``dv/unit/fetch``
+     - ``model/ldsp_bankword.m``, ``dv/unit/fetch`` (program TCM fix path),
+       ``scrub_dma_write``, ``scrub_meet_drain_dma``
    * - DR-4
      - Back-to-back odd-halfword vector stores drain at one per three cycles
        but arrive at one per cycle, and the store buffer overflows.

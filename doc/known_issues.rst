@@ -56,6 +56,18 @@ there too (see the weaknesses below):
 - ``formal_ldsp_dtcm_arb_upsets`` and ``formal_ldsp_ptcm_arb_upsets``, the
   DMA wait bound of each TCM arbiter with repairs, injections and replays.
 
+- ``inject_srf``, ``inject_vrf``, ``inject_acc``, ``inject_dtcm``,
+  ``inject_ptcm``, ``inject_fbuf``, ``inject_arm``, ``scrub_meet_repair``,
+  ``dma_wait_inject`` and the ``campaign_s`` seeds whose upset the program
+  reads. They expect correctable errors to replay in the reference model and
+  in the commit checker, which is not the case yet. With a model that
+  replays they pass.
+- ``scrub_meet_drain_dma``. A one-bit flip placed in a data word after a
+  byte store's check read and before its drain, with a partial DMA write to
+  the same word, ends corrected but with no event in ERRCNT or ELOG, in all
+  39 trials and also without the scrubber. The drain's or the DMA write's
+  read-modify-write corrects the word without logging it.
+
 Weaknesses found
 ----------------
 
@@ -137,3 +149,13 @@ Weaknesses found
   of vector stores keeps all eight entries full, because which entry holds
   which store is not visible at the ports. A design that left the entry
   empty at that moment would show as a missing log event.
+- The testbench has no backdoor into the fetch buffer or the store buffer,
+  so the upset campaign reaches them through the APB injection. A flip there
+  that lands in a word already decoded or in an empty entry changes nothing
+  and is counted as overwritten.
+- The campaign flips register files and TCM words while the core is halted
+  for a moment by CTRL.HALT, so an upset never lands on a read in flight.
+  Those cases are covered only by the directed injection tests.
+- The reference model does not predict the log after a fatal halt, after a
+  drain-time poison or for DMA events. The tests that make these events
+  check the log fields themselves.

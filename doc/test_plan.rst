@@ -179,7 +179,7 @@ Top-level directed tests
        words injected ahead of the core's loads so that it replays
    * - ``weak_ptcm_redirect``
      - a stream of partial DMA writes to one program TCM bank while a loop
-       takes a branch every iteration. No redirect waits more than five
+       takes a branch every iteration. No redirect waits more than three
        cycles beyond the branch cost
    * - ``weak_drain_poison``
      - two drains in a row that each find two poisoned edge words log and
@@ -462,7 +462,9 @@ Corner cases of the requirements
        store's check read. The word reached by the walk is stepped across the
        drain and the DMA beat. Every order must end with all written bytes,
        the flip corrected and clean check bits
-       (``scrub_meet_drain_dma``).
+       (``scrub_meet_drain_dma``). ``dv/unit/lsu`` drives the scrubber port
+       itself and checks the grant order (DMA retry, drain, scrubber) and
+       the merged word.
    * - An interrupt arriving while a bundle replays
      - Raise an enabled interrupt in each cycle from the detection on. It
        must be taken only after the replayed bundle commits, and before the
