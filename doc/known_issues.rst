@@ -72,10 +72,11 @@ Weaknesses found
   found.
 - With upsets the DMA wait on a data TCM bank is not bounded by 16 cycles.
   The ``upsets`` task of ``formal/ldsp_dtcm_arb.sby`` (``make formal``) finds
-  a DMA write beat on banks 14 and 15 that waits 16 cycles while bank 15 is
-  held in turn by an injection, the replay's repair, the rewrite of a word
-  that a DMA read found correctable and a scrubber fix, each at least 8
-  cycles after the last of its kind. The design review's rule that a beat
+  a DMA read beat on banks 0 and 1 that waits 16 cycles while the two banks
+  are held in turn by injections, replay repairs and scrubber fixes, each
+  kind at least 8 cycles after its last request. An earlier trace of the same
+  arbiter used the rewrite of a word that a DMA read found correctable as
+  well. The design review's rule that a beat
   which has waited 8 cycles ranks above the injection and the two internal
   repair clients is not in the arbiter. Without upsets the bound is proved.
 - With upsets the DMA wait on a program TCM bank is not bounded by 16 cycles

@@ -12,7 +12,7 @@ cover: depth 12
 
 [engines]
 prove: abc pdr
-upsets: smtbmc
+upsets: abc bmc3
 cover: smtbmc
 
 [script]
