@@ -12,7 +12,7 @@ cover: depth 12
 
 [engines]
 prove: abc pdr
-upsets: abc bmc3
+upsets: smtbmc
 cover: smtbmc
 
 [script]
