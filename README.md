@@ -150,5 +150,5 @@ with it. Targets are the specification's.
 machine before coverage and the proofs joined it. With `JOBS=3`, while other
 builds kept the load average near 30, the steps took: lint 11 s, elaboration
 26 s, unit tests 11 min, top-level tests 6.4 min, coverage 24 min and the
-proofs 8 min. Together with the mutants that is well past the half hour that
+proofs 5 min. Together with the mutants that is well past the half hour that
 CI aims at.
