@@ -16,10 +16,13 @@ not at all. The RTL is Verilog-2005 under `rtl/`.
           +-----------+  +-----------+            +-----------------------+
           | ldsp_ptcm |  | ldsp_dtcm |            | ldsp_apb  ldsp_errctl |
           | 2 x line  |  | 16 banks  |<-- drain --+ ldsp_commit (C)       |
-          |  banks    |  | 1024 x 39 |            |  checks, traps, irq,  |
-          +-----+-----+  +-----+-----+            |  committed PC, loops  |
-                |              ^  |               +-----------+-----------+
-                v              |  v                           ^
+          |  banks    |  | 1024 x 39 |            |  checks, replay,      |
+          +-----+-----+  +-----+-----+            |  traps, irq, loops    |
+             ^  |           ^  ^  |               +-----------+-----------+
+             |  |  repair,  |  |  |  ldsp_repair  ldsp_scrub  ^
+             +--|--inject,--+  |  |  ldsp_inject              |
+                |  scrub       |  |                           |
+                v              |  v                           |
    F1/F2  +------------+   +---+-----------+                  |
           | ldsp_fetch |   | ldsp_lsu      |  E1 E2 E3        |
           | buffer of  |   | AGU, store    +------------------+
@@ -61,30 +64,30 @@ What is in the RTL and exercised by the tests today:
   triplicated, voted flags, drained in order after commit, with every word
   corrected on its way to the bank, ECC read-modify-write and the poison code
   for partial words.
-- Data TCM banks that run an atomic repair (read, hold, write back only if
-  correctable), a raw injection and a scrubber read next to core, drain and
-  DMA traffic, and rewrite every word that a DMA read or the scrubber found
-  correctable.
 - The vector MAC (real and complex operations, conjugate and broadcast forms,
   saturating 40-bit accumulate, read-out with shift, convergent rounding and
   saturation) and the vector ALU (arithmetic, shifts, compares, select,
   reductions, shuffle, broadcast, lane moves).
-- SECDED detection on every register-file, accumulator, program and data read.
-  An error traps precisely and is logged with array, address, syndrome, slot
-  and PC. The committed PC, loop and control registers are SECDED code words,
-  and the commit stage checks every bundle's PC against the successor derived
-  from committed state.
+- SECDED on every storage array and parity on the decoded bundle and PC
+  pipeline registers. A correctable error on any read of a bundle is logged,
+  the word is repaired by an atomic re-read, correct and write, and the bundle
+  replays from its own PC with no software involvement. An uncorrectable error
+  traps precisely with the error log and trap record. A parity or PC mismatch
+  refetches from the committed PC.
+- A correctable word found by a DMA read is returned corrected and rewritten.
+  A background scrubber walks both TCMs at a rate set over APB, rewrites
+  correctable words and leaves poisoned ones alone.
+- Error-injection registers that flip one or two chosen bits of a stored word
+  in any array, or a pipeline parity bit at a chosen stage and slot.
 - Eight level interrupts, halt and run control, the trap-during-trap-entry
   fatal halt.
 - A 64-bit AXI4 slave into both TCMs (INCR, WRAP, FIXED, narrow and unaligned
-  beats, strobes, DECERR and SLVERR), and an APB register port with the error
-  log, trap record, error counters and performance counters.
-- A background scrubber that walks both TCMs, and error-injection registers
-  that flip chosen bits of a stored word or a pipeline parity bit.
+  beats, strobes, DECERR and SLVERR), and an APB register port with every
+  register of `doc/interface.rst`.
 
-The scrubber and injection reach only part of their targets (see the known
-issues). `doc/known_issues.rst` lists these and every failing test and missed
-target.
+Timing at 64 MHz is not closed, and the upset campaign has not reached its
+10,000 runs. `doc/known_issues.rst` lists these and every failing test and
+weakness found.
 
 ## Running
 
@@ -112,7 +115,9 @@ synthesizes the core to SG13G2 cells with Yosys and prints the area of each
 unit, `make tmr-netlist` checks the store-buffer flag triplication on that
 netlist, and `make pnr` runs the OpenROAD flow (`syn/config.mk`) in
 `$(BUILD)/pnr`, with `make pnr-place-timing` reporting timing after placement.
-`doc/timing.rst` holds the results.
+`doc/timing.rst` holds the results. `make campaign RUNS=N` runs N single-bit
+upsets on fixed seeds, one per run, and prints the outcome of each class per
+array.
 
 ## Layout
 
