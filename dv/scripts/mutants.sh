@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Usage: mutants.sh draw [SEED] | run [ID...]
+# Usage: mutants.sh draw [SEED [FILE...]] | run [ID...]
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
@@ -21,7 +21,8 @@ OPS = [("==", r"(?<![=!<>])==(?!=)", "!="), ("!=", r"!=(?!=)", "=="),
 SKIP = re.compile(r"\s*(input|output|inout|localparam|parameter|integer|genvar|module|"
                   r"endmodule|function|task|for\b|`)")
 DATA = re.compile(r"ldsp_(scalar|srf|agu|lsu_align|secded_\w+|sram_1p|v\w+|acc)\.v$")
-UNIT_TB = [(r"front/", "fetch"), (r"mem/", "lsu"), (r"vector/ldsp_(vmac|acc|vslot)", "vmac"),
+UNIT_TB = [(r"ctrl/ldsp_(repair|errctl|ctrl_regs)\.v$", "ctrl"),
+           (r"ctrl/ldsp_(scrub|scrub_walk|inject)\.v$", "scrub"), (r"front/", "fetch"), (r"mem/", "lsu"), (r"vector/ldsp_(vmac|acc|vslot)", "vmac"),
            (r"vector/", "vector"), (r"secded", "secded"), (r"fifo|bus/ldsp_axi", "axi"),
            (r"common/", "common"), (r"apb", "apb")]
 TOP = {"decode": "scalar_bundles scalar_illegal", "issue": "scalar_hazard vec_hazard",
@@ -48,9 +49,13 @@ def rows(path):
         return []
     return [l.rstrip("\n").split("\t") for l in open(path) if l[0].isdigit()]
 
+def chosen(path, only):
+    return not only or any(path == f or path.startswith(f.rstrip("/") + "/") for f in only)
+
 mode = sys.argv[1]
 if mode == "candidates":
-    for path in sorted(os.popen("find rtl -name '*.v' -not -path 'rtl/top/*'").read().split()):
+    files = sorted(os.popen("find rtl -name '*.v' -not -path 'rtl/top/*'").read().split())
+    for path in [f for f in files if chosen(f, sys.argv[2:])]:
         unit = os.path.basename(path)[5:-2]
         test = next((f"dv/unit/{tb}" for key, tb in UNIT_TB if re.search(key, path)),
                     TOP.get(unit, ""))
@@ -68,7 +73,13 @@ elif mode == "pick":
     old = rows(sys.argv[2])
     taken = {(r[2], r[6]) for r in old}
     ident = max([int(r[0]) for r in old] + [0])
+    # The class and file limits count every row that is still run, so that a
+    # draw over new files tops the table up to fifteen of each class.
     count, per_file = {"control": 0, "data": 0}, {}
+    for r in old:
+        per_file[r[2]] = per_file.get(r[2], 0) + 1
+        if r[9] != "waived":
+            count[r[4]] += 1
     for line in sys.stdin:
         path, number, kind, unit, test, text = line.rstrip("\n").split("\t")
         if count[kind] == 15 or per_file.get(path, 0) == 2 or (path, text) in taken:
@@ -81,9 +92,8 @@ elif mode == "pick":
         choice = [s for s in found if s[0] == name]
         _, match, new = choice[ident % len(choice)]
         mutated = text[:match.start()] + new + text[match.end():]
-        status = "joined" if test.startswith("dv/unit") else "waiting"
         print("\t".join([f"{ident:02d}", unit, path, number, kind,
-                         f"{name} -> {new or 'removed'}", text, mutated, test, status, ""]))
+                         f"{name} -> {new or 'removed'}", text, mutated, test, "waiting", ""]))
         count[kind] += 1
         per_file[path] = per_file.get(path, 0) + 1
 elif mode == "apply":
@@ -105,7 +115,11 @@ stream() {
 }
 
 draw() {
-  local seed=$1
+  local seed=$1 files=() file
+  shift
+  for file in "$@"; do
+    files+=("$(realpath -m --relative-to="$root" "$file")")
+  done
   if [ -f "$table" ] && grep -qx "# seed $seed" "$table"; then
     echo "seed $seed is already in the table" >&2
     exit 1
@@ -125,7 +139,7 @@ draw() {
     } > "$table"
   fi
   echo "# seed $seed" >> "$table"
-  /usr/bin/python3 -c "$helper" candidates | shuf --random-source=<(stream "$seed") \
+  /usr/bin/python3 -c "$helper" candidates "${files[@]}" | shuf --random-source=<(stream "$seed") \
     | /usr/bin/python3 -c "$helper" pick "$table" >> "$table"
 }
 
@@ -216,13 +230,16 @@ run() {
 }
 
 case ${1:-} in
-  draw) draw "${2:-loughor-mutants-1}" ;;
+  draw)
+    shift
+    draw "${1:-loughor-mutants-1}" "${@:2}"
+    ;;
   run)
     shift
     run "$@"
     ;;
   *)
-    echo "usage: $0 draw [SEED] | run [ID...]" >&2
+    echo "usage: $0 draw [SEED [FILE...]] | run [ID...]" >&2
     exit 2
     ;;
 esac
