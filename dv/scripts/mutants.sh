@@ -145,8 +145,9 @@ draw() {
 
 # one mutant in its own copy of the tree
 mutant() {
-  local id=$1 work=$build/mutants/$1 tests test bin status result=survived
+  local id=$1 work=$build/mutants/$1 tests test bin status result=survived ran=0
   SECONDS=0
+  export CCACHE_BASEDIR=$work
   rm -rf "$work"
   mkdir -p "$work"
   rsync -a --exclude /.git --exclude /build --exclude "/${build#"$root"/}" "$root/" "$work/tree/"
@@ -169,6 +170,11 @@ mutant() {
   tests=${tests#* }
 
   for test in $tests; do
+    # A listed failure fails on the design itself, so it would kill every mutant
+    if sed 's/[[:space:]]*#.*//' "$root/dv/tests/known_fail.list" 2> /dev/null | grep -qx "$test"; then
+      continue
+    fi
+    ran=1
     if [ "${test#dv/unit/}" != "$test" ]; then
       bin=$work/${test##*/}
       timeout "$limit" bash "$work/tree/$test/run.sh" "$bin" > "$bin.log" 2>&1
@@ -199,6 +205,7 @@ mutant() {
     fi
     [ "$result" = survived ] || break
   done
+  [ $ran -eq 1 ] || result=no-test
   echo "$result $id ${SECONDS}s $test"
 }
 
@@ -212,6 +219,12 @@ run() {
   fi
   export -f mutant
   export helper table build root limit
+
+  # Every copy compiles from relative paths below its own folder, so one
+  # object cache serves the copies and the unmutated builds.
+  if command -v ccache > /dev/null; then
+    export OBJCACHE=ccache CCACHE_DIR=${CCACHE_DIR:-$build/ccache} CCACHE_NOHASHDIR=1
+  fi
   awk -F'\t' '/^[0-9]/ && $10 !~ /joined|equivalent/ { print $10, $1, $9 }' "$table"
 
   SECONDS=0

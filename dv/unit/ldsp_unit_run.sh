@@ -7,6 +7,20 @@ name=${2:?test name}
 top=${3:?top module}
 shift 3
 mkdir -p "$build"
+build=$(cd "$build" && pwd)
+
+# Sources are named from the tree root, so that every copy of the tree
+# generates the same C++ and the object cache serves all of them.
+root=$(cd "$(dirname "$0")/../.." && pwd)
+cd "$root" || exit 1
+for arg do
+  shift
+  case $arg in
+    "$root"/*) arg=${arg#"$root"/} ;;
+    -I"$root"/*) arg=-I${arg#-I"$root"/} ;;
+  esac
+  set -- "$@" "$arg"
+done
 if ! verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
     --top-module "$top" -Mdir "$build/obj_$name" "$@" >"$build/${name}_build.log" 2>&1; then
   tail -n 20 "$build/${name}_build.log"
