@@ -225,6 +225,7 @@ run() {
   if command -v ccache > /dev/null; then
     export OBJCACHE=ccache CCACHE_DIR=${CCACHE_DIR:-$build/ccache} CCACHE_NOHASHDIR=1
   fi
+  export OPT_FAST=${OPT_FAST:--O1} OPT_SLOW=${OPT_SLOW:--O0}
   awk -F'\t' '/^[0-9]/ && $10 !~ /joined|equivalent/ { print $10, $1, $9 }' "$table"
 
   SECONDS=0

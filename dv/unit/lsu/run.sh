@@ -1,20 +1,20 @@
 #!/bin/sh
 # Usage: dv/unit/lsu/run.sh BUILD_DIR   (prints PASS or FAIL)
 set -u
-build=${1:?build folder}
-here=$(cd "$(dirname "$0")" && pwd)
-root=$(cd "$here/../../.." && pwd)
+build=$(realpath -m "${1:?build folder}")
+root=$(cd "$(dirname "$0")/../../.." && pwd)
 mkdir -p "$build"
+cd "$root" || exit 1
 if ! verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-    -I"$root/rtl/include" -I"$root/dv/models" -I"$here" --top-module ldsp_lsu_tb \
+    -Irtl/include -Idv/models -Idv/unit/lsu --top-module ldsp_lsu_tb \
     -Mdir "$build/obj_lsu" \
-    "$root/rtl/common/ldsp_secded_enc.v" "$root/rtl/common/ldsp_secded_dec.v" \
-    "$root/rtl/common/ldsp_sram_1p.v" \
-    "$root/dv/models/RM_IHPSG13_1P_1024x32_c2_bm_bist.v" \
-    "$root/dv/models/RM_IHPSG13_1P_1024x8_c2_bm_bist.v" \
-    "$root"/rtl/mem/ldsp_*.v \
-    "$root/dv/bind/ldsp_lsu_sva.sv" "$root/dv/bind/ldsp_dtcm_sva.sv" \
-    "$here/ldsp_lsu_tb.sv" >"$build/lsu_build.log" 2>&1; then
+    rtl/common/ldsp_secded_enc.v rtl/common/ldsp_secded_dec.v \
+    rtl/common/ldsp_sram_1p.v \
+    dv/models/RM_IHPSG13_1P_1024x32_c2_bm_bist.v \
+    dv/models/RM_IHPSG13_1P_1024x8_c2_bm_bist.v \
+    rtl/mem/ldsp_*.v \
+    dv/bind/ldsp_lsu_sva.sv dv/bind/ldsp_dtcm_sva.sv \
+    dv/unit/lsu/ldsp_lsu_tb.sv >"$build/lsu_build.log" 2>&1; then
   tail -n 20 "$build/lsu_build.log"
   echo FAIL
   exit 1
