@@ -381,6 +381,38 @@ directed test, so that the RTL is shown to follow the rule that replaced it.
        with an interrupt pending. The interrupt must be taken in the handler
        after RFT at the latest. Needs replay.
 
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds one-line faults, each as file, line, old
+text, new text and the tests that must catch it. ``dv/scripts/mutants.sh
+draw`` lists every line of the RTL outside ``rtl/top`` that carries an
+operator of its fixed list, shuffles the list with a seeded stream and takes
+lines in that order, at most two per file, until fifteen rows in control logic
+and fifteen in datapath files are run. It picks each line's operator from the
+list by row number. A draw may be restricted to a list of files. The first draw
+(seed ``loughor-mutants-1``) covered the whole RTL. The second
+(``loughor-mutants-2``) covered the units built since then (replay and
+repair, the scrubber, injection, the APB port, both TCMs and fetch) and
+added four rows, which brought the rows that are run to thirty.
+
+``make mutants`` copies the tree for each joined row, applies the row and
+runs its tests in order. The row passes when one of them fails, and a
+testbench watchdog counts as a failure. A failed build, a wall-clock
+time-out or a missing test fails the row. A test listed in
+``dv/tests/known_fail.list`` is skipped, because it also fails on the design
+itself. A row marked equivalent reruns its eqy proof
+(``dv/mutants/mutant_<id>.eqy``) instead. New rows wait until their tests pass
+on the design and then join. A row leaves the table only when it does not
+build or its line is gone, and the two waived rows give their reasons in the
+table.
+
+The copies share one ccache folder. Every testbench is built from paths
+relative to its tree, so a copy recompiles only the C++ that its mutant
+changes.
+
+RESULTS_PLACEHOLDER
+
 Cover points
 ------------
 
