@@ -54,10 +54,18 @@ Weaknesses found
   store-buffer flag survive synthesis only through the ``keep`` attributes on
   the registers and their processes. ``dv/unit/tmr`` checks this on the
   generic netlist. The same check on the SG13G2 netlist has not been run.
-- Two of the 28 mutants are waived, each with its reason in
+- Two of the 32 mutants are waived, each with its reason in
   ``dv/mutants/mutants.tsv``: a reset value that the first issued bundle
   overwrites before anything reads it, and a parity flag that is only wrong in
   the cycle after reset when no bundle is in C.
+- Mutant 06 names ``vec_ecc`` and ``vec_valu``. ``vec_ecc`` is a listed
+  failure, so the mutant run skips it and the row rests on ``vec_valu`` alone.
+- Verilator groups its generated C++ into one file per build job, so a
+  mutant that changes one function recompiles that whole group and the
+  object cache serves only part of each mutant build. On a machine loaded
+  four times over, the first three top-level mutant builds ran past the
+  900 s limit and failed. The top-level rows were therefore not run again in
+  this landing.
 - The issue-stage scoreboard covers the scalar and vector registers. The
   accumulators never stall, so their producers are tracked by the MAC itself,
   by tag and accumulator index at each of its stages, instead of by a

@@ -408,10 +408,219 @@ build or its line is gone, and the two waived rows give their reasons in the
 table.
 
 The copies share one ccache folder. Every testbench is built from paths
-relative to its tree, so a copy recompiles only the C++ that its mutant
-changes.
+relative to its tree, so a copy recompiles only the Verilator output group
+that holds the C++ its mutant changes.
 
-RESULTS_PLACEHOLDER
+In this landing the machine ran at a load of 25 to 38 on 8 cores, and we
+ran rows one group at a time with ``bash dv/scripts/mutants.sh run ID...``
+instead of the whole step. The table gives each row's result from those runs.
+A time-out there is a failed row, never a kill.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 12 16 48
+
+   * - Row
+     - Unit
+     - Class
+     - Status
+     - Result in this landing
+   * - 01
+     - issue
+     - control
+     - waived
+     - not run, waived
+   * - 02
+     - fetch
+     - control
+     - equivalent
+     - proved equivalent by eqy in 116s
+   * - 03
+     - lsu
+     - control
+     - joined
+     - killed by ``dv/unit/lsu`` in 431s
+   * - 04
+     - decode
+     - control
+     - joined
+     - build ran past the 900s limit, failed
+   * - 05
+     - dtcm
+     - control
+     - joined
+     - killed by ``dv/unit/lsu`` in 474s
+   * - 06
+     - read_err
+     - control
+     - joined
+     - build ran past the 900s limit, failed
+   * - 07
+     - scalar
+     - data
+     - joined
+     - build ran past the 900s limit, failed
+   * - 08
+     - scoreboard
+     - control
+     - joined
+     - not run
+   * - 09
+     - decode
+     - control
+     - joined
+     - not run
+   * - 10
+     - commit
+     - control
+     - joined
+     - not run
+   * - 11
+     - lsu
+     - control
+     - joined
+     - killed by ``dv/unit/lsu`` in 330s
+   * - 12
+     - loop_ctl
+     - control
+     - joined
+     - killed by ``dv/unit/fetch`` in 210s
+   * - 13
+     - axi_wr
+     - control
+     - joined
+     - killed by ``dv/unit/axi`` in 15s
+   * - 15
+     - vslot_e1
+     - data
+     - joined
+     - not run
+   * - 16
+     - axi
+     - control
+     - joined
+     - killed by ``dv/unit/axi`` in 13s
+   * - 17
+     - commit
+     - control
+     - joined
+     - not run
+   * - 18
+     - vmac
+     - data
+     - joined
+     - not run
+   * - 19
+     - valu
+     - data
+     - joined
+     - killed by ``dv/unit/vector`` in 15s
+   * - 20
+     - vslot_e1
+     - data
+     - joined
+     - not run
+   * - 21
+     - vmac
+     - data
+     - waived
+     - not run, waived
+   * - 22
+     - agu
+     - data
+     - joined
+     - killed by ``dv/unit/lsu`` in 337s
+   * - 24
+     - vperm
+     - data
+     - joined
+     - killed by ``dv/unit/vector`` in 10s
+   * - 25
+     - agu
+     - data
+     - joined
+     - killed by ``dv/unit/lsu`` in 462s
+   * - 26
+     - scalar
+     - data
+     - joined
+     - not run
+   * - 27
+     - vmac_acc
+     - data
+     - joined
+     - not run
+   * - 28
+     - valu_lane
+     - data
+     - joined
+     - killed by ``dv/unit/vector`` in 16s
+   * - 29
+     - srf
+     - data
+     - joined
+     - not run
+   * - 30
+     - vmac_rdo
+     - data
+     - joined
+     - not run
+   * - 31
+     - ptcm
+     - control
+     - joined
+     - killed by ``dv/unit/fetch`` in 208s
+   * - 32
+     - align
+     - control
+     - joined
+     - killed by ``dv/unit/fetch`` in 138s
+   * - 33
+     - acc
+     - data
+     - joined
+     - killed by ``dv/unit/vmac`` in 615s
+   * - 34
+     - acc
+     - data
+     - joined
+     - killed by ``dv/unit/vmac`` in 580s
+
+Build times measured in these runs, with the object cache:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Build
+     - Cold (s)
+     - From the cache (s)
+   * - Fetch testbench, unmutated
+     - 235
+     - 40
+   * - Load-store testbench, unmutated
+     - 331
+     - not run
+   * - MAC testbench, unmutated
+     - 1012
+     - not run
+   * - Top-level testbench, unmutated
+     - 677
+     - not run
+   * - Vector testbench, unmutated
+     - 283
+     - not run
+   * - AXI testbench, unmutated
+     - 193
+     - not run
+
+A mutant misses the cache only for the C++ that its change touches. Each
+vector and AXI mutant took 10 s to 16 s including its simulation, a
+load-store mutant 330 s to 474 s and a fetch mutant 138 s to 210 s. The first three
+top-level mutants and the first attempt at both accumulator mutants ran past
+the 900 s limit, because Verilator groups its C++ per build job and a change
+recompiles its whole group. The whole ``make mutants`` step was not timed in
+this landing.
 
 Cover points
 ------------

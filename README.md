@@ -128,7 +128,7 @@ with it. Targets are the specification's.
 | Upset campaign, 10,000 single-bit upsets | 99.5 % corrected and logged, the rest trapped | not run | none |
 | Lint, Verilator `-Wall` and slang | clean | clean | `make lint` |
 | Latches, loops, undriven or multiply driven nets | none | none | `make elab` |
-| One-line RTL mutants killed | every joined row, at most two waived | 26 of 26 joined rows killed, 1 proved equivalent with eqy, 2 waived | `make mutants` |
+| One-line RTL mutants killed | every joined row, at most two waived | in this landing 15 of the 30 rows that are run were killed and 1 proved equivalent with eqy, 3 failed on the 900 s build limit and 11 were not run, 2 waived (test plan, Mutants) | `make mutants` |
 | Murphi, bank-word protocol | no error within five minutes | 876,617 states, no error, under 10 s | `make model` |
 | Murphi, pipeline | no error within five minutes | 5,364,084 states, no error, about 110 s | `make model` |
 | Standard cells after synthesis (SRAM macros excluded) | none set | 275,222 cells, 4.0 mm2 | `make synth` |
@@ -136,4 +136,7 @@ with it. Targets are the specification's.
 
 `make ci` took 26 minutes through `.ci/run` on a clean clone on this 8-core machine, against an aim of ten
 minutes. Most of it is the mutant builds of the large MAC testbench and of the
-top-level testbench.
+top-level testbench. The mutant copies now share one ccache folder, and a
+vector or AXI mutant of `make mutants` built and ran in 10 to 16 s from it,
+against 283 s and 193 s for a cold build of its testbench on the same loaded
+machine.
