@@ -8,6 +8,20 @@ name=${2:?test name}
 top=${3:?top module}
 shift 3
 mkdir -p "$build"
+build=$(cd "$build" && pwd)
+
+# Sources are named from the tree root, so that every copy of the tree
+# generates the same C++ and the object cache serves all of them.
+root=$(cd "$(dirname "$0")/../.." && pwd)
+cd "$root" || exit 1
+for arg do
+  shift
+  case $arg in
+    "$root"/*) arg=${arg#"$root"/} ;;
+    -I"$root"/*) arg=-I${arg#-I"$root"/} ;;
+  esac
+  set -- "$@" "$arg"
+done
 # shellcheck disable=SC2086
 if ! verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
     ${LDSP_VERILATOR_FLAGS:-} --top-module "$top" -Mdir "$build/obj_$name" "$@" >"$build/${name}_build.log" 2>&1; then
