@@ -7,12 +7,13 @@ cd "$root"
 export BUILD=$(realpath -m "${BUILD:-build}")
 export JOBS=${JOBS:-$(nproc)}
 
-# Simulation builds: cached objects, and light C++ optimization because the
-# generated code is large and each run is short
+# Simulation builds: cached objects, and no C++ optimization of the model,
+# because the generated code is large and each run is short. The top-level
+# testbench's test process alone is about 18 MB of C++, which takes minutes at -O1.
 if command -v ccache > /dev/null; then
   export OBJCACHE=ccache CCACHE_DIR=$BUILD/ccache
 fi
-export OPT_FAST=${OPT_FAST:--O1} OPT_SLOW=${OPT_SLOW:--O0}
+export OPT_FAST=${OPT_FAST:--O0} OPT_SLOW=${OPT_SLOW:--O0}
 rm -rf "$BUILD/results"
 mkdir -p "$BUILD/results"
 res=$BUILD/results/checks.txt
