@@ -9,11 +9,15 @@ export JOBS=${JOBS:-$(nproc)}
 
 # Simulation builds: cached objects, and no C++ optimization of the model,
 # because the generated code is large and each run is short. The top-level
-# testbench's test process alone is about 18 MB of C++, which takes minutes at -O1.
+# testbench's test process alone is about 18 MB of C++, which takes many minutes
+# to optimize.
 if command -v ccache > /dev/null; then
   export OBJCACHE=ccache CCACHE_DIR=$BUILD/ccache
 fi
 export OPT_FAST=${OPT_FAST:--O0} OPT_SLOW=${OPT_SLOW:--O0}
+# The generated makefiles assign their own levels, so these go in as make
+# command-line variables.
+export MAKEFLAGS="${MAKEFLAGS:-} OPT_FAST=$OPT_FAST OPT_SLOW=$OPT_SLOW"
 rm -rf "$BUILD/results"
 mkdir -p "$BUILD/results"
 res=$BUILD/results/checks.txt
