@@ -666,9 +666,11 @@ A bundle replays at most twice in a row. A third correctable error on the same
 bundle, before it commits or traps, takes a precise trap with cause ECC and
 writes TREC with UE clear. From the detection of a replay until the replayed
 bundle commits or traps, halt requests and interrupts wait. Without new upsets
-a replayed bundle reaches commit eight cycles after the detection, plus any
-cycles its memory access is held in E1 by other requesters, so a single
-correctable error adds at most 12 cycles to a run.
+a replayed bundle reaches commit eight cycles after the detection, or nine when
+a read-modify-write granted in the cycle before the detection still holds a
+program TCM line bank, plus any cycles its memory access is held in E1 by
+other requesters, so a single correctable error adds at most 12 cycles to a
+run.
 
 Store-buffer entries are not replayed. A correctable error in an entry's
 data, address or masks is corrected as the entry drains and logged (array

@@ -27,8 +27,13 @@ Targets not met or not measured
   12.
 - The gate-level check that the synthesized netlist leaves reset with every
   control output known has not been run.
-- ``make ci`` takes longer than the half hour it aims at. The step times are
-  printed at the end of each run and given in the README.
+- ``make ci`` takes longer than the half hour it aims at. Lint, elaboration,
+  the unit testbenches and the top-level tests alone took 12 minutes on a
+  clean clone, and coverage, the proofs and the 30 mutants come on top. The
+  step times are printed at the end of each run and given in the README. The
+  top-level testbench's test process is about 18 MB of generated C++, because
+  Verilator inlines every task call of the tests, so its C++ is compiled
+  without optimization.
 - 45 of the 505 cover-point bins of ``make coverage`` are never hit, so tests
   are missing for them. Most are meetings of a repair, an injection or a
   scrubber read with another requester on one bank of either TCM, drain

@@ -472,12 +472,13 @@ never carries data from the original read, so a write that reached the word
 in between is kept.
 
 Replay progress is bounded. Without new upsets the replayed bundle commits
-at t + 8 + H, where H counts the cycles its memory access holds in E1
-(``ctrl_replay_srf`` measures 8 for a scalar register in ``make
-test-top``). If the repair cannot clear the error, the bundle replays once
-more and traps on the third error, so the hold ends at most 16 + H1 + H2
-cycles after the first detection. With the longest E1 wait of the bank word
-model (9 cycles) that is 34 cycles. A refetch for a parity or PC error in
+at t + 8 + F + H, where F (0 or 1) is the cycle the replay fetch waits for a
+program TCM read-modify-write granted in the cycle before t, and H counts
+the cycles its memory access holds in E1 (``replay_ptcm_dma`` measures 9 in
+``make test``, every other replay test 8). If the repair cannot clear the
+error, the bundle replays once more and traps on the third error, so the
+hold ends at most 18 + H1 + H2 cycles after the first detection. With the
+longest E1 wait of the bank word model (9 cycles) that is 36 cycles. A refetch for a parity or PC error in
 between adds eight cycles, and it needs a new upset.
 
 The committed control words report up to two failing words per cycle to error

@@ -908,9 +908,9 @@ SRAM macro outputs, and covers that show each bound is reached.
    * - Replay progress (``ldsp_replay_prop``)
      - every bundle in C during a replay hold commits, traps, replays or is
        refetched, no interrupt is taken during the hold, a bundle replays at
-       most twice, and the hold lasts at most 16 cycles besides E1 holds
+       most twice, and the hold lasts at most 18 cycles besides E1 holds
      - ``ldsp_commit`` alone with free control-register contents. The
-       pipeline returns a squashed bundle to C within 8 cycles plus E1
+       pipeline returns a squashed bundle to C within 9 cycles plus E1
        holds, with the committed PC and no parity error, and no control word
        is injected. Read errors of the returned bundle stay free.
 

@@ -65,9 +65,9 @@ module ldsp_replay_env (
 
   // PIPELINE RETURN
   // After a squash the pipeline is empty until the bundle is back in C, at
-  // most eight cycles later plus E1 holds.
+  // most nine cycles later plus E1 holds.
   always_comb begin
-    if (started_q && returning && !iss_v_c) assume (u_replay_prop.age_q < 6'd8);
+    if (started_q && returning && !iss_v_c) assume (u_replay_prop.age_q < 6'd9);
   end
 
   // LONGEST HOLD

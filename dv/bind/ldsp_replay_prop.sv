@@ -15,8 +15,10 @@ module ldsp_replay_prop (
     input logic e1_hold
 );
 
-  // A replayed bundle is back in C this many cycles after its squash, plus E1 holds.
-  localparam int ReturnCycles = 8;
+  // A replayed bundle is back in C this many cycles after its squash, plus E1 holds. The
+  // ninth cycle is the replay fetch waiting for a program TCM read-modify-write granted in
+  // the cycle before the squash.
+  localparam int ReturnCycles = 9;
   localparam int ReplayLimit = 2;
 
   // Cycles since the last squash of the hold, E1 holds left out

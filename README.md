@@ -142,26 +142,25 @@ with it. Targets are the specification's.
 | DMA throughput under the same traffic | at least 128 MB/s | 350.5 MB/s (`dma_wait`) | `make test` |
 | Taken-branch penalty at every target offset | 2 cycles | 2 cycles (`scalar_branch_penalty`) | `make test` |
 | Added cost of one correctable error | at most 12 cycles | 8 cycles on every kind of read, 9 under partial DMA writes to the program TCM (`replay_*`) | `make test` |
-| Upset campaign, 10,000 single-bit upsets | 99.5 % corrected and logged, the rest trapped | not run | none |
+| Upset campaign, 10,000 single-bit upsets | 99.5 % corrected and logged, the rest trapped | 594 proportional runs: 584 corrected, logged and identical, 10 overwritten before any read, none trapped, silent or hung. Not yet 10,000 runs, and not rerun on the final merge | `make campaign` |
 | Lint, Verilator `-Wall` and slang | clean | clean | `make lint` |
 | Latches, loops, undriven or multiply driven nets | none | none | `make elab` |
-| One-line RTL mutants killed | every joined row, at most two waived | 26 of 26 joined rows killed, 1 proved equivalent with eqy, 2 waived | `make mutants` |
+| One-line RTL mutants killed | every joined row, at most two waived | 30 rows are run (15 control, 15 data) and 2 waived. In the last run outside CI 15 were killed, 1 proved equivalent with eqy, 3 ran past the 900 s build limit on a loaded machine and 11 were not reached (`doc/test_plan.rst`, Mutants) | `make mutants` |
 | RTL lines hit under `rtl/`, top-level and unit tests | at least 90 % | 99.6 % of 1,847 | `make coverage` |
 | RTL branches hit under `rtl/` | at least 90 % | 95.7 % of 4,137 | `make coverage` |
 | Test-plan cover-point bins hit | every cover point reported | 460 of 505 | `make coverage` |
 | Data TCM arbiter: one grant per bank, whole core and drain grants, held bank kept, DMA wait below 16 cycles | proved | unbounded proof without upsets (longest wait reached 3 cycles), counterexample with upsets | `make formal` |
 | Program TCM arbiter: the same for both line banks | proved | unbounded proof without upsets (longest wait reached 2 cycles), counterexample with upsets | `make formal` |
 | Commit atomicity | proved | unbounded proof | `make formal` |
-| Replay progress: commit or trap within 16 cycles besides E1 holds, two replays at most | proved | unbounded proof, given the pipeline's 8-cycle return | `make formal` |
+| Replay progress: commit or trap within 18 cycles besides E1 holds, two replays at most | proved | unbounded proof, given the pipeline's 9-cycle return | `make formal` |
 | Murphi, bank-word protocol | no error within five minutes | 876,617 states, no error, under 10 s | `make model` |
 | Murphi, pipeline | no error within five minutes | 5,364,084 states, no error, about 110 s | `make model` |
 | Standard cells after synthesis (SRAM macros excluded) | none set | 266,380 cells, 4.24 mm2 | `make synth` |
 | Setup slack at the slow corner, 64 MHz, after global placement | not negative | -38.29 ns, TNS -251,079 ns | `make pnr-place-timing` |
 | Store-buffer flags on the SG13G2 netlist | three flops per bit, one upset masked | 84 flops, all six upsets masked | `make tmr-netlist` |
 
-`make ci` took 26 minutes through `.ci/run` on a clean clone on this 8-core
-machine before coverage and the proofs joined it. With `JOBS=3`, while other
-builds kept the load average near 30, the steps took: lint 11 s, elaboration
-26 s, unit tests 11 min, top-level tests 6.4 min, coverage 24 min and the
-proofs 5 min. Together with the mutants that is well past the half hour that
-CI aims at.
+`make ci` through `.ci/run` on a clean clone of this revision's predecessor,
+on this 8-core machine, took 10 s for Verilator lint, 1 s for slang, 20 s for
+elaboration, 3.6 min for the unit testbenches and 8.0 min for the 205
+top-level tests. Coverage, the proofs (about 5 min) and the mutants follow,
+so the whole run is well past the half hour that CI aims at.
