@@ -149,7 +149,7 @@ with it. Targets are the specification's.
 | RTL lines hit under `rtl/`, top-level and unit tests | at least 90 % | 99.6 % of 1,847 | `make coverage` |
 | RTL branches hit under `rtl/` | at least 90 % | 95.7 % of 4,137 | `make coverage` |
 | Test-plan cover-point bins hit | every cover point reported | 460 of 505 | `make coverage` |
-| Data TCM arbiter: one grant per bank, whole core and drain grants, held bank kept, DMA wait below 16 cycles | proved | unbounded proof without upsets (longest wait reached 3 cycles), counterexample with upsets | `make formal` |
+| Data TCM arbiter: one grant per bank, whole core and drain grants, held bank kept, DMA wait below 16 cycles | proved | unbounded proof without upsets (longest wait reached 3 cycles), bounded proof to depth 22 with repairs, injections and correctable reads | `make formal` |
 | Program TCM arbiter: the same for both line banks | proved | unbounded proof without upsets (longest wait reached 2 cycles), counterexample with upsets | `make formal` |
 | Commit atomicity | proved | unbounded proof | `make formal` |
 | Replay progress: commit or trap within 18 cycles besides E1 holds, two replays at most | proved | unbounded proof, given the pipeline's 9-cycle return | `make formal` |
