@@ -29,8 +29,10 @@ if ! verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
   echo FAIL
   exit 1
 fi
+# The run starts in the tree root, so coverage data is named into the build folder.
 # shellcheck disable=SC2086
-"$build/obj_$name/V$top" ${LDSP_SIM_ARGS:-} >"$build/${name}_sim.log" 2>&1
+"$build/obj_$name/V$top" ${LDSP_SIM_ARGS:-} +verilator+coverage+file+"$build/coverage.dat" \
+  >"$build/${name}_sim.log" 2>&1
 status=$?
 tail -n 12 "$build/${name}_sim.log"
 if [ "$status" -eq 0 ] && grep -qx PASS "$build/${name}_sim.log"; then
