@@ -143,7 +143,7 @@ bind ldsp_issue ldsp_issue_sva u_issue_sva (
     .iss_tag_e3     (iss_tag_e3),
     .iss_tag_c      (iss_tag_c),
     .dec_srd_en_r   (dec_srd_en_r),
-    .dec_srd_stage_r(dec_srd_stage_r),
+    .dec_srd_stage_r(stage_r),
     .sbusy_r        (sbusy_r),
     .shit_r         (shit_r),
     .sbusy_e1_q     (sbusy_e1_q),

@@ -9,6 +9,7 @@ module ldsp_lsu (
     input          dec_ls_v_r,
     input [  31:0] dec_ls_syl_r,
     input          iss_issue_r,
+    input [ 191:0] iss_sop_r,
     input [ 191:0] iss_sop_e1,
     input [1279:0] iss_vop_e1,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -27,6 +28,9 @@ module ldsp_lsu (
     output ls_hold_e1,
 
     // POINTER RESULT
+    output        ls_ptr_we_e1,
+    output [ 4:0] ls_ptr_idx_e1,
+    output [31:0] ls_ptr_data_e1,
     output        ls_ptr_we_e2,
     output [ 4:0] ls_ptr_idx_e2,
     output [31:0] ls_ptr_data_e2,
@@ -104,6 +108,7 @@ module ldsp_lsu (
   localparam integer CHK_W = LDSP_CHK32_W;
   localparam integer SLOTS = LDSP_VWORDS;
   localparam integer ADDR_W = LDSP_DADDR_W;
+  localparam integer ENTRIES = LDSP_SB_ENTRIES;
   localparam integer WORD_ADDR_W = ADDR_W - 2;
   localparam integer FIELD_W = LDSP_SYL_OPC_HI + 1;  // opcode and operand fields
   localparam integer OP_LO = LDSP_SYL_OPC_LO;
@@ -152,30 +157,182 @@ module ldsp_lsu (
   wire par_flip_e3 = ij_par_fire && ij_index[5:0] == {LDSP_PAR_UNIT_LS, LDSP_PAR_STAGE_E3};
   wire par_flip_c = ij_par_fire && ij_index[5:0] == {LDSP_PAR_UNIT_LS, LDSP_PAR_STAGE_C};
 
+  // R ACCESS
+  // The address, bank set and store-buffer overlap are formed in R on the
+  // forwarded base, so E1 arbitrates from flops only.
+  wire [FIELD_W-1:0] syl_r = dec_ls_syl_r[FIELD_W-1:0];
+  wire [3:0] op_r = syl_r[OP_LO+:4];
+  wire [1:0] mode_r = syl_r[LDSP_LS_MODE_HI:LDSP_LS_MODE_LO];
+  wire [1:0] size_r = access_size(op_r);
+  wire load_r = is_load(op_r);
+  wire store_r = is_store(op_r);
+  wire vector_r = size_r == SIZE_VEC;
+  wire access_r = (load_r || store_r) && mode_r != 2'd3;
+
+  // ADDRESS
+  wire [XLEN-1:0] addr_r;
+  wire [XLEN-1:0] ptr_r;
+
+  ldsp_agu u_agu (
+      .mode_i (mode_r),
+      .base_i (iss_sop_r[PORT_RB*XLEN+:XLEN]),
+      .index_i(iss_sop_r[PORT_RI*XLEN+:XLEN]),
+      .imm_i  (syl_r[12:0]),
+      .cm_am0 (cm_am0),
+      .cm_ab0 (cm_ab0),
+      .cm_al0 (cm_al0),
+      .cm_am1 (cm_am1),
+      .cm_ab1 (cm_ab1),
+      .cm_al1 (cm_al1),
+      .addr_o (addr_r),
+      .ptr_o  (ptr_r)
+  );
+
+  // RANGE AND ALIGNMENT
+  wire misaligned_r = (size_r == SIZE_HALF && addr_r[0]) ||
+                      (size_r == SIZE_WORD && addr_r[1:0] != 2'b00) ||
+                      (vector_r && addr_r[0]);
+  wire beyond_r = addr_r[XLEN-1:ADDR_W] != {(XLEN - ADDR_W) {1'b0}} ||
+                  (vector_r && &addr_r[ADDR_W-1:5] && addr_r[4:0] != 5'd0);
+  wire exc_r = access_r && (misaligned_r || beyond_r);
+  wire go_r = access_r && !exc_r;
+
+  // WORD SPAN
+  wire [WORD_ADDR_W-1:0] word_r = addr_r[ADDR_W-1:2];
+  wire [BANK_W-1:0] bank_r = addr_r[5:2];
+  wire [ROW_W-1:0] row_r = addr_r[ADDR_W-1:6];
+  wire [3:0] count_r = !vector_r ? 4'd1 : addr_r[1] ? 4'd9 : 4'd8;
+  wire [BANK_W-1:0] last_bank_r = bank_r + count_r[BANK_W-1:0] - 1'b1;
+  wire [BANKS-1:0] span_low = (16'd1 << count_r) - 16'd1;
+  // Only the upper half of the doubled span is the rotated mask.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2*BANKS-1:0] span_twice = {span_low, span_low} << bank_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [BANKS-1:0] span_r = span_twice[2*BANKS-1:BANKS];
+
+  // BYTE LANES
+  reg [3:0] size_mask_r;
+
+  always @* begin
+    case (size_r)
+      SIZE_BYTE: size_mask_r = 4'h1;
+      SIZE_HALF: size_mask_r = 4'h3;
+      default:   size_mask_r = 4'hf;
+    endcase
+  end
+
+  wire [SLOTS*4-1:0] lanes_base = vector_r ? {4'h0, {(VLEN / 8) {1'b1}}} :
+                                             {{(SLOTS * 4 - 4) {1'b0}}, size_mask_r};
+  wire [SLOTS*4-1:0] lanes_r = lanes_base << addr_r[1:0];
+  wire [3:0] first_mask_r = lanes_r[3:0];
+  reg [3:0] last_mask_r;
+
+  always @* begin
+    case (count_r)
+      4'd9: last_mask_r = lanes_r[8*4+:4];
+      4'd8: last_mask_r = lanes_r[7*4+:4];
+      default: last_mask_r = first_mask_r;
+    endcase
+  end
+
+  wire first_part_r = first_mask_r != 4'hf;
+  wire last_part_r = last_mask_r != 4'hf;
+  wire partial_r = store_r && (first_part_r || last_part_r);
+  wire [BANKS-1:0] part_banks_r = ({{(BANKS - 1) {1'b0}}, first_part_r} << bank_r) |
+                                  ({{(BANKS - 1) {1'b0}}, last_part_r} << last_bank_r);
+  wire [BANKS-1:0] read_r = load_r ? span_r : store_r ? part_banks_r : {BANKS{1'b0}};
+
+  // Banks below the first one wrap into the next row.
+  wire [ROW_W-1:0] next_row_r = row_r + 1'b1;
+  wire [BANKS-1:0] wrap_r;
+
+  generate
+    for (g = 0; g < BANKS; g = g + 1) begin : g_wrap
+      assign wrap_r[g] = g < bank_r;
+    end
+  endgenerate
+
   // E1 REGISTER
   reg ls_v_e1;
   reg [FIELD_W-1:0] ls_syl_e1;
   reg ls_e1_par_q;
-  reg ls_first_e1;
-  reg [XLEN-1:0] ls_addr_held_e1;
-  reg [XLEN-1:0] ls_ptr_held_e1;
+  reg ls_exc_e1_q;  // address exception
+  reg ls_go_e1_q;  // access without exception
+  reg ls_read_e1_q;  // reads banks in E1
+  reg ls_alloc_e1_q;  // takes a store-buffer entry
+  reg [BANKS-1:0] ls_bank_set_e1;
+  reg [ENTRIES-1:0] ls_overlap_e1;
+  reg [ADDR_W-1:0] ls_addr_e1;
+  reg [XLEN-1:0] ls_ptr_e1;
+  reg [3:0] ls_count_e1;
+  reg [3:0] ls_first_mask_e1;
+  reg [3:0] ls_last_mask_e1;
+  reg [SLOTS*4-1:0] ls_lanes_e1;
+  reg [ROW_W-1:0] ls_next_row_e1;
+  reg [BANKS-1:0] ls_wrap_e1;
+  reg ls_e1_fields_par_q;
+  reg ls_e1_overlap_par_q;
+  wire [ENTRIES-1:0] overlap_r;
   wire advance_e1 = !ls_hold_e1;
+
+  // These fields are new state in E1, so they carry parity from R.
+  wire read_go_r = go_r && (load_r || partial_r);
+  wire alloc_go_r = go_r && store_r;
+  wire fields_par_r = ^{
+    exc_r,
+    go_r,
+    read_go_r,
+    alloc_go_r,
+    read_r,
+    addr_r[ADDR_W-1:0],
+    ptr_r,
+    count_r,
+    first_mask_r,
+    last_mask_r,
+    lanes_r,
+    next_row_r,
+    wrap_r
+  };
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ls_v_e1 <= 1'b0;
-      ls_first_e1 <= 1'b0;
+      ls_exc_e1_q <= 1'b0;
+      ls_go_e1_q <= 1'b0;
+      ls_read_e1_q <= 1'b0;
+      ls_alloc_e1_q <= 1'b0;
+      ls_bank_set_e1 <= {BANKS{1'b0}};
+      ls_overlap_e1 <= {ENTRIES{1'b0}};
+      ls_e1_fields_par_q <= 1'b0;
+      ls_e1_overlap_par_q <= 1'b0;
     end else begin
       if (cm_squash) ls_v_e1 <= 1'b0;
       else if (advance_e1) ls_v_e1 <= dec_ls_v_r && iss_issue_r;
-      ls_first_e1 <= advance_e1;
+      if (advance_e1) begin
+        ls_exc_e1_q <= exc_r;
+        ls_go_e1_q <= go_r;
+        ls_read_e1_q <= read_go_r;
+        ls_alloc_e1_q <= alloc_go_r;
+        ls_bank_set_e1 <= read_r;
+        ls_overlap_e1 <= overlap_r;
+        ls_e1_fields_par_q <= fields_par_r;
+        ls_e1_overlap_par_q <= ^overlap_r;
+      end
     end
   end
 
   always @(posedge clk) begin
     if (advance_e1) begin
-      ls_syl_e1   <= dec_ls_syl_r[FIELD_W-1:0];
-      ls_e1_par_q <= ^{dec_ls_v_r && iss_issue_r, dec_ls_syl_r[FIELD_W-1:0]};
+      ls_syl_e1 <= syl_r;
+      ls_e1_par_q <= ^{dec_ls_v_r && iss_issue_r, syl_r};
+      ls_addr_e1 <= addr_r[ADDR_W-1:0];
+      ls_ptr_e1 <= ptr_r;
+      ls_count_e1 <= count_r;
+      ls_first_mask_e1 <= first_mask_r;
+      ls_last_mask_e1 <= last_mask_r;
+      ls_lanes_e1 <= lanes_r;
+      ls_next_row_e1 <= next_row_r;
+      ls_wrap_e1 <= wrap_r;
     end else begin
       ls_e1_par_q <= ls_e1_par_q ^ par_flip_e1;
     end
@@ -185,106 +342,23 @@ module ldsp_lsu (
   wire [1:0] mode_e1 = ls_syl_e1[LDSP_LS_MODE_HI:LDSP_LS_MODE_LO];
   wire [4:0] rt_e1 = ls_syl_e1[LDSP_LS_RT_HI:LDSP_LS_RT_LO];
   wire [4:0] rb_e1 = ls_syl_e1[LDSP_LS_RB_HI:LDSP_LS_RB_LO];
-  wire [1:0] size_e1 = access_size(op_e1);
-  wire load_e1 = is_load(op_e1);
-  wire store_e1 = is_store(op_e1);
-  wire vector_e1 = size_e1 == SIZE_VEC;
-  wire access_e1 = ls_v_e1 && (load_e1 || store_e1) && mode_e1 != 2'd3;
+  wire [WORD_ADDR_W-1:0] word_e1 = ls_addr_e1[ADDR_W-1:2];
+  wire [ROW_W-1:0] row_e1 = ls_addr_e1[ADDR_W-1:6];
+  wire vector_e1 = access_size(op_e1) == SIZE_VEC;
+  wire exc_e1 = ls_v_e1 && ls_exc_e1_q;
+  wire go_e1 = ls_v_e1 && ls_go_e1_q;
   wire post_modify_e1 = mode_e1 == LDSP_LS_MODE_PM;
-
-  // ADDRESS
-  wire [XLEN-1:0] agu_addr;
-  wire [XLEN-1:0] agu_ptr;
-
-  ldsp_agu u_agu (
-      .mode_i (mode_e1),
-      .base_i (iss_sop_e1[PORT_RB*XLEN+:XLEN]),
-      .index_i(iss_sop_e1[PORT_RI*XLEN+:XLEN]),
-      .imm_i  (ls_syl_e1[12:0]),
-      .cm_am0 (cm_am0),
-      .cm_ab0 (cm_ab0),
-      .cm_al0 (cm_al0),
-      .cm_am1 (cm_am1),
-      .cm_ab1 (cm_ab1),
-      .cm_al1 (cm_al1),
-      .addr_o (agu_addr),
-      .ptr_o  (agu_ptr)
-  );
-
-  // The address and pointer come from the operands in the first E1 cycle only,
-  // so the bank set cannot change while the access holds.
-  wire [XLEN-1:0] addr_e1 = ls_first_e1 ? agu_addr : ls_addr_held_e1;
-  wire [XLEN-1:0] ptr_e1 = ls_first_e1 ? agu_ptr : ls_ptr_held_e1;
-
-  always @(posedge clk) begin
-    ls_addr_held_e1 <= addr_e1;
-    ls_ptr_held_e1  <= ptr_e1;
-  end
-
-  // RANGE AND ALIGNMENT
-  wire misaligned_e1 = (size_e1 == SIZE_HALF && addr_e1[0]) ||
-                       (size_e1 == SIZE_WORD && addr_e1[1:0] != 2'b00) ||
-                       (vector_e1 && addr_e1[0]);
-  wire beyond_e1 = addr_e1[XLEN-1:ADDR_W] != {(XLEN - ADDR_W) {1'b0}} ||
-                   (vector_e1 && &addr_e1[ADDR_W-1:5] && addr_e1[4:0] != 5'd0);
-  wire exc_e1 = access_e1 && (misaligned_e1 || beyond_e1);
-  wire go_e1 = access_e1 && !exc_e1;
-
-  // WORD SPAN
-  wire [WORD_ADDR_W-1:0] word_e1 = addr_e1[ADDR_W-1:2];
-  wire [BANK_W-1:0] bank_e1 = addr_e1[5:2];
-  wire [ROW_W-1:0] row_e1 = addr_e1[ADDR_W-1:6];
-  wire [3:0] count_e1 = !vector_e1 ? 4'd1 : addr_e1[1] ? 4'd9 : 4'd8;
-  wire [BANK_W-1:0] last_bank_e1 = bank_e1 + count_e1[BANK_W-1:0] - 1'b1;
-  wire [BANKS-1:0] span_low = (16'd1 << count_e1) - 16'd1;
-  // Only the upper half of the doubled span is the rotated mask.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [2*BANKS-1:0] span_twice = {span_low, span_low} << bank_e1;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [BANKS-1:0] span_e1 = span_twice[2*BANKS-1:BANKS];
-
-  // BYTE LANES
-  reg [3:0] size_mask_e1;
-
-  always @* begin
-    case (size_e1)
-      SIZE_BYTE: size_mask_e1 = 4'h1;
-      SIZE_HALF: size_mask_e1 = 4'h3;
-      default:   size_mask_e1 = 4'hf;
-    endcase
-  end
-
-  wire [SLOTS*4-1:0] lanes_base = vector_e1 ? {4'h0, {(VLEN / 8) {1'b1}}} :
-                                              {{(SLOTS * 4 - 4) {1'b0}}, size_mask_e1};
-  wire [SLOTS*4-1:0] lanes_e1 = lanes_base << addr_e1[1:0];
-  wire [3:0] first_mask_e1 = lanes_e1[3:0];
-  reg [3:0] last_mask_e1;
-
-  always @* begin
-    case (count_e1)
-      4'd9: last_mask_e1 = lanes_e1[8*4+:4];
-      4'd8: last_mask_e1 = lanes_e1[7*4+:4];
-      default: last_mask_e1 = first_mask_e1;
-    endcase
-  end
-
-  wire first_part_e1 = first_mask_e1 != 4'hf;
-  wire last_part_e1 = last_mask_e1 != 4'hf;
-  wire partial_e1 = store_e1 && (first_part_e1 || last_part_e1);
-  wire [BANKS-1:0] part_banks_e1 = ({{(BANKS - 1) {1'b0}}, first_part_e1} << bank_e1) |
-                                   ({{(BANKS - 1) {1'b0}}, last_part_e1} << last_bank_e1);
-  wire [BANKS-1:0] read_e1 = load_e1 ? span_e1 : store_e1 ? part_banks_e1 : {BANKS{1'b0}};
 
   // STORE WORDS
   wire [SLOTS*WORD_W-1:0] data_base = vector_e1 ?
       {{WORD_W{1'b0}}, iss_vop_e1[PORT_DATA*VLEN+:VLEN]} :
       {{(SLOTS * WORD_W - XLEN) {1'b0}}, iss_sop_e1[PORT_DATA*XLEN+:XLEN]};
-  wire [SLOTS*WORD_W-1:0] data_e1 = data_base << {addr_e1[1:0], 3'd0};
+  wire [SLOTS*WORD_W-1:0] data_e1 = data_base << {ls_addr_e1[1:0], 3'd0};
   wire [SLOTS*CODE_W-1:0] code_e1;
 
   generate
     for (g = 0; g < SLOTS; g = g + 1) begin : g_slot
-      wire [3:0] lanes = lanes_e1[g*4+:4];
+      wire [3:0] lanes = ls_lanes_e1[g*4+:4];
       wire [WORD_W-1:0] word = data_e1[g*WORD_W+:WORD_W] &
                                {{8{lanes[3]}}, {8{lanes[2]}}, {8{lanes[1]}}, {8{lanes[0]}}};
       wire [CHK_W-1:0] check;
@@ -304,59 +378,68 @@ module ldsp_lsu (
   // HOLD AND BANK REQUEST
   wire stbuf_full;
   wire stbuf_overlap;
-  wire needs_read_e1 = go_e1 && (load_e1 || partial_e1);
+  wire needs_read_e1 = ls_v_e1 && ls_read_e1_q;
   wire overlap_block_e1 = needs_read_e1 && stbuf_overlap;
-  wire full_block_e1 = go_e1 && store_e1 && stbuf_full;
+  wire full_block_e1 = ls_v_e1 && ls_alloc_e1_q && stbuf_full;
   wire blocked_e1 = overlap_block_e1 || full_block_e1;
 
   assign ls_core_req_e1 = needs_read_e1 && !blocked_e1;
-  assign ls_core_bank_e1 = read_e1;
+  assign ls_core_bank_e1 = ls_bank_set_e1;
   assign ls_hold_e1 = blocked_e1 || (ls_core_req_e1 && !dt_core_gnt_e1);
-
-  // Banks below the first one wrap into the next row.
-  wire [ROW_W-1:0] next_row_e1 = row_e1 + 1'b1;
 
   generate
     for (g = 0; g < BANKS; g = g + 1) begin : g_row
-      assign ls_core_row_e1[g*ROW_W+:ROW_W] = g < bank_e1 ? next_row_e1 : row_e1;
+      assign ls_core_row_e1[g*ROW_W+:ROW_W] = ls_wrap_e1[g] ? ls_next_row_e1 : row_e1;
     end
   endgenerate
 
   // STORE BUFFER
   wire ls_st_commit = ls_st_v_c && cm_commit_c;
-  wire alloc_e1 = go_e1 && store_e1 && advance_e1 && !cm_squash;
+  wire alloc_e1 = ls_v_e1 && ls_alloc_e1_q && advance_e1 && !cm_squash;
 
   ldsp_stbuf u_stbuf (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .alloc_i      (alloc_e1),
-      .alloc_word_i (word_e1),
-      .alloc_count_i(count_e1),
-      .alloc_first_i(first_mask_e1),
-      .alloc_last_i (last_mask_e1),
-      .alloc_code_i (code_e1),
-      .full_o       (stbuf_full),
-      .check_word_i (word_e1),
-      .check_count_i(count_e1),
-      .overlap_o    (stbuf_overlap),
-      .commit_i     (ls_st_commit),
-      .squash_i     (cm_squash),
-      .ls_drn_req   (ls_drn_req),
-      .ls_drn_urgent(ls_drn_urgent),
-      .ls_drn_bank  (ls_drn_bank),
-      .ls_drn_row   (ls_drn_row),
-      .ls_drn_code  (ls_drn_code),
-      .ls_drn_part  (ls_drn_part),
-      .ls_drn_bmask (ls_drn_bmask),
-      .dt_drn_gnt   (dt_drn_gnt),
-      .ij_fire_i    (ij_sb_fire),
-      .ij_index_i   (ij_index),
-      .ij_mask_i    (ij_mask),
-      .err_ev_o     (ls_sb_err_ev),
-      .err_ue_o     (ls_sb_err_ue),
-      .err_syn_o    (ls_sb_err_syn),
-      .err_idx_o    (ls_sb_err_idx)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .alloc_i        (alloc_e1),
+      .alloc_word_i   (word_e1),
+      .alloc_count_i  (ls_count_e1),
+      .alloc_first_i  (ls_first_mask_e1),
+      .alloc_last_i   (ls_last_mask_e1),
+      .alloc_code_i   (code_e1),
+      .full_o         (stbuf_full),
+      .check_word_i   (word_r),
+      .check_count_i  (count_r),
+      .pending_i      (ls_v_e1 && ls_alloc_e1_q),
+      .pending_word_i (word_e1),
+      .pending_count_i(ls_count_e1),
+      .overlap_o      (overlap_r),
+      .hold_overlap_i (ls_overlap_e1),
+      .hold_blocked_o (stbuf_overlap),
+      .commit_i       (ls_st_commit),
+      .squash_i       (cm_squash),
+      .ls_drn_req     (ls_drn_req),
+      .ls_drn_urgent  (ls_drn_urgent),
+      .ls_drn_bank    (ls_drn_bank),
+      .ls_drn_row     (ls_drn_row),
+      .ls_drn_code    (ls_drn_code),
+      .ls_drn_part    (ls_drn_part),
+      .ls_drn_bmask   (ls_drn_bmask),
+      .dt_drn_gnt     (dt_drn_gnt),
+      .ij_fire_i      (ij_sb_fire),
+      .ij_index_i     (ij_index),
+      .ij_mask_i      (ij_mask),
+      .err_ev_o       (ls_sb_err_ev),
+      .err_ue_o       (ls_sb_err_ue),
+      .err_syn_o      (ls_sb_err_syn),
+      .err_idx_o      (ls_sb_err_idx)
   );
+
+  // E1 POINTER
+  wire ptr_we_e1 = go_e1 && post_modify_e1;
+
+  assign ls_ptr_we_e1   = ptr_we_e1;
+  assign ls_ptr_idx_e1  = rb_e1;
+  assign ls_ptr_data_e1 = ls_ptr_e1;
 
   // E2 REGISTER
   reg ls_v_e2;
@@ -372,8 +455,24 @@ module ldsp_lsu (
   reg ls_e2_par_q;
   reg ls_par_bad_e2;
   wire take_e2 = ls_v_e1 && advance_e1 && !cm_squash;
-  wire ptr_we_e1 = go_e1 && post_modify_e1;
-  wire par_bad_e1 = ls_v_e1 && (^{ls_v_e1, ls_syl_e1} != (ls_e1_par_q ^ par_flip_e1));
+  wire fields_par_e1 = ^{
+    ls_exc_e1_q,
+    ls_go_e1_q,
+    ls_read_e1_q,
+    ls_alloc_e1_q,
+    ls_bank_set_e1,
+    ls_addr_e1,
+    ls_ptr_e1,
+    ls_count_e1,
+    ls_first_mask_e1,
+    ls_last_mask_e1,
+    ls_lanes_e1,
+    ls_next_row_e1,
+    ls_wrap_e1
+  };
+  wire par_bad_e1 = ls_v_e1 && ((^{ls_v_e1, ls_syl_e1} != (ls_e1_par_q ^ par_flip_e1)) ||
+                                fields_par_e1 != ls_e1_fields_par_q ||
+                                ^ls_overlap_e1 != ls_e1_overlap_par_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -386,7 +485,7 @@ module ldsp_lsu (
       ls_v_e2 <= take_e2;
       ls_exc_e2 <= take_e2 && exc_e1;
       ls_ptr_we_e2_q <= take_e2 && ptr_we_e1;
-      ls_read_e2 <= take_e2 && needs_read_e1 ? read_e1 : {BANKS{1'b0}};
+      ls_read_e2 <= take_e2 && needs_read_e1 ? ls_bank_set_e1 : {BANKS{1'b0}};
       ls_par_bad_e2 <= take_e2 && par_bad_e1;
     end
   end
@@ -396,8 +495,8 @@ module ldsp_lsu (
       ls_op_e2 <= op_e1;
       ls_rt_e2 <= rt_e1;
       ls_ptr_idx_e2_q <= rb_e1;
-      ls_ptr_data_e2_q <= ptr_e1;
-      ls_addr_e2 <= addr_e1[ADDR_W-1:0];
+      ls_ptr_data_e2_q <= ls_ptr_e1;
+      ls_addr_e2 <= ls_addr_e1;
       ls_st_data_e2 <= vector_e1 ? iss_vop_e1[PORT_DATA*VLEN+:VLEN] :
                                    {{(VLEN - XLEN) {1'b0}}, iss_sop_e1[PORT_DATA*XLEN+:XLEN]};
       ls_e2_par_q <= ^{op_e1, rt_e1, ptr_we_e1, rb_e1};

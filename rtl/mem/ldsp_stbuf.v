@@ -12,10 +12,17 @@ module ldsp_stbuf (
     input  [350:0] alloc_code_i,
     output         full_o,
 
-    // OVERLAP CHECK IN E1
+    // OVERLAP CHECK IN R
     input  [13:0] check_word_i,
     input  [ 3:0] check_count_i,
-    output        overlap_o,
+    input         pending_i,        // store in E1 that allocates when it advances
+    input  [13:0] pending_word_i,
+    input  [ 3:0] pending_count_i,
+    output [ 7:0] overlap_o,
+
+    // OVERLAP IN E1
+    input  [7:0] hold_overlap_i,
+    output       hold_blocked_o,
 
     // COMMIT AND SQUASH
     input commit_i,
@@ -165,9 +172,13 @@ module ldsp_stbuf (
   end
 
   // OVERLAP CHECK
-  // An entry whose address code is damaged blocks every access until it drains,
-  // because its word range cannot be trusted.
+  // An entry whose address code is damaged overlaps every access until it
+  // drains, because its word range cannot be trusted. The entry that the store
+  // in E1 takes when it advances is checked against that store's own address.
   wire [WORD_ADDR_W-1:0] check_end = check_word_i + {{(WORD_ADDR_W - 4) {1'b0}}, check_count_i} - 1'b1;
+  wire [WORD_ADDR_W-1:0] pending_end = pending_word_i +
+      {{(WORD_ADDR_W - 4) {1'b0}}, pending_count_i} - 1'b1;
+  wire pending_hit = pending_i && check_word_i <= pending_end && pending_word_i <= check_end;
   wire [ENTRIES-1:0] entry_hit;
 
   generate
@@ -186,11 +197,15 @@ module ldsp_stbuf (
           .check_o (check)
       );
 
-      assign entry_hit[g] = valid[g] && (damaged || (check_word_i <= last && start <= check_end));
+      assign entry_hit[g] = (valid[g] && (damaged || (check_word_i <= last && start <= check_end))) ||
+                            (pending_hit && tail_index == g);
     end
   endgenerate
 
-  assign overlap_o = |entry_hit;
+  assign overlap_o = entry_hit;
+
+  // An entry that drains during the hold releases it.
+  assign hold_blocked_o = |(hold_overlap_i & valid);
 
   // HEAD ENTRY
   wire [META_CODE_W-1:0] head_meta_code = meta_q[head_index];

@@ -65,6 +65,9 @@ module ldsp_issue (
     input        sc_res_we_c,
     input [ 4:0] sc_res_idx_c,
     input [31:0] sc_res_data_c,
+    input        ls_ptr_we_e1,
+    input [ 4:0] ls_ptr_idx_e1,
+    input [31:0] ls_ptr_data_e1,
     input        ls_ptr_we_e2,
     input [ 4:0] ls_ptr_idx_e2,
     input [31:0] ls_ptr_data_e2,
@@ -148,6 +151,7 @@ module ldsp_issue (
   localparam integer NSRD = 6;
   localparam integer NVRD = 5;
   localparam integer NSSRC = 9;
+  localparam integer NSSRC_R = NSSRC + 1;
   localparam integer NVSRC = 4;
   localparam integer VLEN = LDSP_VLEN;
 
@@ -159,6 +163,9 @@ module ldsp_issue (
   localparam [1:0] VPORT_VA = 2'd0;
   localparam [1:0] VPORT_LOAD = 2'd1;
   localparam [1:0] VPORT_RDO = 2'd2;
+
+  // The load-store base and index are consumed in R, where the address is formed.
+  localparam [NSRD-1:0] R_PORTS = 6'b001100;
 
   integer k;
   integer m;
@@ -303,7 +310,16 @@ module ldsp_issue (
   wire [4*NVSRC-1:0] vsrc_idx = {vm_vrd_idx_c, ls_vld_idx_c, va_vres_idx_c, va_vres_idx_e3};
   wire [VLEN*NVSRC-1:0] vsrc_data = {vm_vrd_data_c, ls_vld_data_c, va_vres_data_c, va_vres_data_e3};
 
+  // The post-modified pointer in E1 is a source for R consumers only.
+  wire [NSSRC_R-1:0] ssrc_v_r = {iss_v_e1, ssrc_v};
+  wire [3*NSSRC_R-1:0] ssrc_tag_r = {iss_tag_e1, ssrc_tag};
+  wire [2*NSSRC_R-1:0] ssrc_port_r = {SPORT_PTR, ssrc_port};
+  wire [NSSRC_R-1:0] ssrc_we_r = {ls_ptr_we_e1, ssrc_we};
+  wire [5*NSSRC_R-1:0] ssrc_idx_r = {ls_ptr_idx_e1, ssrc_idx};
+  wire [32*NSSRC_R-1:0] ssrc_data_r = {ls_ptr_data_e1, ssrc_data};
+
   // R OPERANDS
+  wire [NSRD-1:0] stage_r = dec_srd_stage_r | R_PORTS;
   wire [NSRD-1:0] shit_r;
   // Vector reads are all E1 consumers, the hit is kept for the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -317,15 +333,15 @@ module ldsp_issue (
   ldsp_fwd #(
       .W    (32),
       .IDX_W(5),
-      .NSRC (NSSRC),
+      .NSRC (NSSRC_R),
       .NCON (NSRD)
   ) u_sfwd_r (
-      .src_v   (ssrc_v),
-      .src_tag (ssrc_tag),
-      .src_port(ssrc_port),
-      .src_we  (ssrc_we),
-      .src_idx (ssrc_idx),
-      .src_data(ssrc_data),
+      .src_v   (ssrc_v_r),
+      .src_tag (ssrc_tag_r),
+      .src_port(ssrc_port_r),
+      .src_we  (ssrc_we_r),
+      .src_idx (ssrc_idx_r),
+      .src_data(ssrc_data_r),
       .con_busy(sbusy_r),
       .con_tag (stag_r),
       .con_port(sport_r),
@@ -376,7 +392,7 @@ module ldsp_issue (
 
   always @* begin
     for (k = 0; k < NSRD; k = k + 1) begin
-      swait_r[k] = dec_srd_en_r[k] && (dec_srd_stage_r[k] ? (sbusy_r[k] && !shit_r[k]) :
+      swait_r[k] = dec_srd_en_r[k] && (stage_r[k] ? (sbusy_r[k] && !shit_r[k]) :
                                        late(sbusy_r[k], stag_r[3*k+:3], savail_r[2*k+:2]));
     end
     for (k = 0; k < NVRD; k = k + 1) begin

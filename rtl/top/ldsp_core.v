@@ -249,6 +249,9 @@ module ldsp_core #(
 
   // LOAD-STORE SLOT
   wire          ls_hold_e1;
+  wire          ls_ptr_we_e1;
+  wire [   4:0] ls_ptr_idx_e1;
+  wire [  31:0] ls_ptr_data_e1;
   wire          ls_ptr_we_e2;
   wire [   4:0] ls_ptr_idx_e2;
   wire [  31:0] ls_ptr_data_e2;
@@ -706,6 +709,9 @@ module ldsp_core #(
       .sc_res_we_c    (sc_res_we_c),
       .sc_res_idx_c   (sc_res_idx_c),
       .sc_res_data_c  (sc_res_data_c),
+      .ls_ptr_we_e1   (ls_ptr_we_e1),
+      .ls_ptr_idx_e1  (ls_ptr_idx_e1),
+      .ls_ptr_data_e1 (ls_ptr_data_e1),
       .ls_ptr_we_e2   (ls_ptr_we_e2),
       .ls_ptr_idx_e2  (ls_ptr_idx_e2),
       .ls_ptr_data_e2 (ls_ptr_data_e2),
@@ -965,6 +971,7 @@ module ldsp_core #(
       .dec_ls_v_r     (dec_ls_v_r),
       .dec_ls_syl_r   (dec_ls_syl_r),
       .iss_issue_r    (iss_issue_r),
+      .iss_sop_r      (iss_sop_r),
       .iss_sop_e1     (iss_sop_e1),
       .iss_vop_e1     (iss_vop_e1),
       .cm_am0         (cm_am0),
@@ -976,6 +983,9 @@ module ldsp_core #(
       .cm_squash      (cm_squash),
       .cm_commit_c    (cm_commit_c),
       .ls_hold_e1     (ls_hold_e1),
+      .ls_ptr_we_e1   (ls_ptr_we_e1),
+      .ls_ptr_idx_e1  (ls_ptr_idx_e1),
+      .ls_ptr_data_e1 (ls_ptr_data_e1),
       .ls_ptr_we_e2   (ls_ptr_we_e2),
       .ls_ptr_idx_e2  (ls_ptr_idx_e2),
       .ls_ptr_data_e2 (ls_ptr_data_e2),

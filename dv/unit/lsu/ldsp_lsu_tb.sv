@@ -25,6 +25,7 @@ module ldsp_lsu_tb;
   logic          dec_ls_v_r;
   logic [  31:0] dec_ls_syl_r;
   logic          iss_issue_r;
+  logic [ 191:0] iss_sop_r;
   logic [ 191:0] iss_sop_e1;
   logic [1279:0] iss_vop_e1;
   logic [  31:0] cm_am0;
@@ -36,6 +37,9 @@ module ldsp_lsu_tb;
   logic          cm_squash;
   logic          cm_commit_c;
   logic          ls_hold_e1;
+  logic          ls_ptr_we_e1;
+  logic [   4:0] ls_ptr_idx_e1;
+  logic [  31:0] ls_ptr_data_e1;
   logic          ls_ptr_we_e2;
   logic [   4:0] ls_ptr_idx_e2;
   logic [  31:0] ls_ptr_data_e2;
@@ -119,6 +123,7 @@ module ldsp_lsu_tb;
       .dec_ls_v_r     (dec_ls_v_r),
       .dec_ls_syl_r   (dec_ls_syl_r),
       .iss_issue_r    (iss_issue_r),
+      .iss_sop_r      (iss_sop_r),
       .iss_sop_e1     (iss_sop_e1),
       .iss_vop_e1     (iss_vop_e1),
       .cm_am0         (cm_am0),
@@ -130,6 +135,9 @@ module ldsp_lsu_tb;
       .cm_squash      (cm_squash),
       .cm_commit_c    (cm_commit_c),
       .ls_hold_e1     (ls_hold_e1),
+      .ls_ptr_we_e1   (ls_ptr_we_e1),
+      .ls_ptr_idx_e1  (ls_ptr_idx_e1),
+      .ls_ptr_data_e1 (ls_ptr_data_e1),
       .ls_ptr_we_e2   (ls_ptr_we_e2),
       .ls_ptr_idx_e2  (ls_ptr_idx_e2),
       .ls_ptr_data_e2 (ls_ptr_data_e2),
@@ -514,11 +522,13 @@ module ldsp_lsu_tb;
   assign dec_ls_syl_r = op_syllable(r_op);
   assign iss_issue_r  = r_v;
 
+  // The base and index are read in R, the store data in E1.
   always_comb begin
+    iss_sop_r = '0;
     iss_sop_e1 = '0;
     iss_vop_e1 = '0;
-    iss_sop_e1[2*32+:32] = e1_op.base;
-    iss_sop_e1[3*32+:32] = e1_op.index;
+    iss_sop_r[2*32+:32] = r_op.base;
+    iss_sop_r[3*32+:32] = r_op.index;
     iss_sop_e1[4*32+:32] = e1_op.data[31:0];
     iss_vop_e1[4*256+:256] = e1_op.data;
   end
@@ -708,6 +718,13 @@ module ldsp_lsu_tb;
         end
       end
       if (ls_hold_e1) hold_cycles++;
+      if (e1_v && e1_op.mode == LDSP_LS_MODE_PM && !op_exc(e1_op) &&
+          (!ls_ptr_we_e1 || ls_ptr_idx_e1 !== e1_op.rb ||
+           ls_ptr_data_e1 !== ref_ptr(e1_op.base, e1_op.low)))
+        fail($sformatf("op %0d: E1 pointer %0d %0d %h", e1_op.id, ls_ptr_we_e1, ls_ptr_idx_e1,
+                       ls_ptr_data_e1));
+      else if (e1_v && (e1_op.mode != LDSP_LS_MODE_PM || op_exc(e1_op)) && ls_ptr_we_e1)
+        fail($sformatf("op %0d: E1 pointer write without post-modify", e1_op.id));
 
       c_v  <= e3_v && !cm_squash;
       c_op <= e3_op;

@@ -326,7 +326,7 @@ task automatic test_entry_upset();
   u_lsu.u_stbuf.meta_q[index][6] ^= 1'b1;
   sb_expect.push_back('{0, 3'(index), COLUMN[6]});
   #1;
-  if (!u_lsu.stbuf_overlap) fail("damaged entry does not overlap every access");
+  if (!u_lsu.overlap_r[index]) fail("damaged entry does not overlap every access");
   drain_all();
   bubble_percent = 20;
 endtask
