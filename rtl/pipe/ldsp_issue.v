@@ -153,6 +153,7 @@ module ldsp_issue (
   localparam integer NSSRC = 9;
   localparam integer NSSRC_R = NSSRC + 1;
   localparam integer NVSRC = 4;
+  localparam integer NVSRC_R = NVSRC - 1;
   localparam integer VLEN = LDSP_VLEN;
 
   // Write port numbers, as decode lists the writes.
@@ -351,18 +352,20 @@ module ldsp_issue (
       .con_data(iss_sop_r)
   );
 
+  // A vector producer in E3 is in C during its consumer's first E1 cycle,
+  // where the E1 network reaches it, so the R network takes only C sources.
   ldsp_fwd #(
       .W    (VLEN),
       .IDX_W(4),
-      .NSRC (NVSRC),
+      .NSRC (NVSRC_R),
       .NCON (NVRD)
   ) u_vfwd_r (
-      .src_v   (vsrc_v),
-      .src_tag (vsrc_tag),
-      .src_port(vsrc_port),
-      .src_we  (vsrc_we),
-      .src_idx (vsrc_idx),
-      .src_data(vsrc_data),
+      .src_v   (vsrc_v[NVSRC-1:1]),
+      .src_tag (vsrc_tag[3*NVSRC-1:3]),
+      .src_port(vsrc_port[2*NVSRC-1:2]),
+      .src_we  (vsrc_we[NVSRC-1:1]),
+      .src_idx (vsrc_idx[4*NVSRC-1:4]),
+      .src_data(vsrc_data[VLEN*NVSRC-1:VLEN]),
       .con_busy(vbusy_r),
       .con_tag (vtag_r),
       .con_port(vport_r),
@@ -493,11 +496,14 @@ module ldsp_issue (
     end
   end
 
+  // The wide operand registers load on the hold alone, so the enable tree does
+  // not wait for issue. A bundle that does not issue leaves a bubble in E1,
+  // whose operands nothing uses.
   always @(posedge clk) begin
-    if (iss_issue_r) begin
+    if (!ls_hold_e1) begin
       sop_e1_q <= iss_sop_r;
       vop_e1_q <= vop_r;
-    end else if (ls_hold_e1) begin
+    end else begin
       sop_e1_q <= iss_sop_e1;
       vop_e1_q <= iss_vop_e1;
     end
