@@ -16,6 +16,7 @@ module ldsp_lsu_sva (
     input logic        dt_drn_gnt,
     input logic        stbuf_full,
     input logic        stbuf_drained,
+    input logic        stbuf_head_ready,
     input logic [ 3:0] stbuf_tail,
     input logic [ 3:0] stbuf_commit,
     input logic [ 3:0] stbuf_head,
@@ -28,6 +29,9 @@ module ldsp_lsu_sva (
 );
 
   localparam int ENTRIES = 8;
+  // A committed head turns urgent after 8 waiting cycles and then ranks above
+  // the core, so a wait this long means the drain is blocked for good.
+  localparam int DRAIN_BOUND = 32;
 
   // Committed entries must form one run that starts at the head.
   function automatic bit committed_run(input logic [7:0] committed, input logic [3:0] head);
@@ -73,6 +77,12 @@ module ldsp_lsu_sva (
   assert property (@(posedge clk) disable iff (!rst_n) !stbuf_drained |=> stbuf_head == $past(
       stbuf_head
   ));
+
+  // An access held on an overlap requests no banks, so it cannot keep the
+  // entry it waits for from draining.
+  a_committed_head_drains :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stbuf_head_ready |-> ##[0:DRAIN_BOUND] stbuf_drained);
 
   a_drain_request_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -126,6 +136,7 @@ bind ldsp_lsu ldsp_lsu_sva u_lsu_sva (
     .dt_drn_gnt      (dt_drn_gnt),
     .stbuf_full      (stbuf_full),
     .stbuf_drained   (u_stbuf.drained),
+    .stbuf_head_ready(u_stbuf.head_ready),
     .stbuf_tail      (u_stbuf.tail_ptr),
     .stbuf_commit    (u_stbuf.commit_ptr),
     .stbuf_head      (u_stbuf.head_ptr),
