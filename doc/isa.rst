@@ -880,15 +880,18 @@ or in E1:
 
    * - Producer
      - Available from
-   * - SB ALU, MOVI, MOVHI, MFC, CALL and CALLR link, post-modified pointer
+   * - LS post-modified pointer
+     - E1
+   * - SB ALU, MOVI, MOVHI, MFC, CALL and CALLR link
      - E2
    * - MUL, VA scalar result, VA vector result
      - E3
    * - Scalar load, VLD, VRD
      - C
 
-Branch compare operands, the JR and CALLR register and the LOOP count are
-consumed in R. Every other scalar and vector operand, MOVHI's ``rd``
+Branch compare operands, the JR and CALLR register, the LOOP count, and the
+base ``rb`` and index ``ri`` of every load and store are consumed in R. Every
+other scalar and vector operand, MOVHI's ``rd`` and the store data ``rt``
 included, is consumed in E1. Accumulators never stall, whatever the
 distance. Between a producer and a consumer d bundles later (d = 1 is the
 next bundle) the stall is:
@@ -901,6 +904,10 @@ next bundle) the stall is:
      - d = 1
      - d = 2
      - d = 3
+   * - E1 producer, R or E1 consumer
+     - 0
+     - 0
+     - 0
    * - E2 producer, E1 consumer
      - 0
      - 0
@@ -926,9 +933,17 @@ next bundle) the stall is:
      - 2
      - 1
 
-In general the stall is max(0, A - U - d) cycles, with A = 2, 3, 4 for
-availability in E2, E3, C and U = 0, 1 for consumption in R, E1. Memory
-conflicts add cycles that depend on traffic and not on the program.
+In general the stall is max(0, A - U - d) cycles, with A = 1, 2, 3, 4 for
+availability in E1, E2, E3, C and U = 0, 1 for consumption in R, E1. So an
+address register stepped by post-modify can be used by the very next bundle,
+and a chain of post-modify accesses on one pointer never stalls, whatever
+its generator mode. An address register written by the SB ALU in the bundle
+just before costs one cycle, and one loaded from memory costs three, two and
+one cycles at d = 1, 2, 3. The increment of a post-modify access is an
+immediate, and the generator registers AMk, ABk and ALk change only through
+MTC, which is serializing, so no other operand of the address generator can
+stall. Memory conflicts add cycles that depend on traffic and not on the
+program.
 
 .. list-table::
    :header-rows: 1

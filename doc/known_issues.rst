@@ -15,9 +15,11 @@ Targets not met or not measured
   forward through the address generator, the store-buffer overlap check, the
   data TCM bank grant and the E1 hold into issue, the taken-branch redirect,
   the program TCM arbiter and the AXI burst counters. The worst slack per
-  unit and the proposed RTL fixes are in ``doc/timing.rst``. No RTL change
-  for timing has been made yet. Clock tree synthesis, routing and hold repair
-  have not been run, so ``make pnr`` does not pass.
+  unit and the proposed RTL fixes are in ``doc/timing.rst``. The address
+  generator, bank set and overlap check now run in R, so the E1 hold comes
+  from E1 flops and the bank grant, but the core has not been placed and
+  timed again since. Clock tree synthesis, routing and hold repair have not
+  been run, so ``make pnr`` does not pass.
 - The upset campaign has not reached 10,000 runs. ``make campaign`` ran 594
   runs drawn in proportion to the bits of each array and 60 runs drawn evenly
   over the arrays, on the design before the last merge of the replay, scrubber

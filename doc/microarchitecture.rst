@@ -53,10 +53,12 @@ Pipeline
        words, decode, legality, parity over the decoded bundle and PC
    * - R
      - scoreboard, whole-bundle issue, register reads with detection,
-       forwarding, branch and loop-setup resolution
+       forwarding, branch and loop-setup resolution, AGU, bank set and
+       store-buffer overlap of the load or store
    * - E1
-     - scalar ALU, AGU, vector ALU first stage, MAC operand select and partial
-       products, data TCM address and bank request
+     - scalar ALU, vector ALU first stage, MAC operand select and partial
+       products, data TCM bank request from registered address, store data
+       encoding
    * - E2
      - MAC products and accumulator read, vector ALU second stage, bank data
        with detection
@@ -90,9 +92,39 @@ E1 holds when a memory access in it:
 * overlaps an older store-buffer entry that has not drained, or
 * is a store that finds no free store-buffer entry.
 
-An access that holds for an overlap or a full buffer requests no banks until
-that reason clears. The address and bank set are latched in the first E1
-cycle, so a hold never recomputes them.
+R does the address work of a load or store on the base and index that it
+reads through its own forward network. It forms the address and the
+post-modified pointer, the word span, the bank set and rows, the byte lanes
+and an overlap vector with one bit per store-buffer entry. The vector covers
+every entry that is valid in R, and the entry that the store in E1 takes if
+it advances in this cycle, which is compared against that store's registered
+address. All of it is registered into E1 when E1 advances. While R stalls or
+E1 holds, R recomputes it every cycle from fresh forwards, and a held access
+keeps what it registered.
+
+E1 then works from flops only:
+
+* the access is blocked on an overlap while (overlap vector AND entry valid)
+  is not zero, so an entry that drains during the hold releases it,
+* a store is blocked while the buffer has no free entry,
+* a blocked access requests no banks, so it never takes the bank that its
+  own entry needs to drain,
+* ``ls_hold_e1`` is the block, or a request that the bank arbiter did not
+  grant.
+
+Only the LS unit allocates store-buffer entries, and only from E1, so no
+entry can be reused while a held access still points at it.
+
+The registered address fields and the overlap vector are new state in E1, so
+R generates two parity bits over them (one over the overlap vector, one over
+the rest) and E1 checks them when the access leaves. A mismatch marks the
+bundle as a parity error, and C flushes and refetches it. An access whose
+registered address flipped therefore never commits, and its store-buffer
+entry is discarded with the flush.
+
+The wide E1 operand registers of issue load from R whenever E1 is not held,
+so their enable is the hold alone and does not wait for the issue decision.
+A bundle that does not issue leaves a bubble whose operands nothing uses.
 
 Forwarding by producer identity
 -------------------------------
@@ -104,8 +136,14 @@ of the youngest in-flight producer. At every consuming point and in every
 cycle, forwarding picks the stage register whose tag and write port match
 that producer, or the register file when no producer is in flight.
 
-* R consumers (branch operands, JR and CALLR target, LOOP count) see
-  ``iss_sop_r``.
+* R consumers (branch operands, JR and CALLR target, LOOP count, load and
+  store base and index) see ``iss_sop_r``. Besides the result registers of
+  E2, E3 and C, the R network also takes the post-modified pointer from the
+  E1 register of the LS unit, so a chain of post-modify accesses on one
+  pointer never stalls.
+* The R network of the vector operands has only C sources. A producer that
+  is in E3 while its consumer is in R is in C during the consumer's first E1
+  cycle, where the E1 network reaches it.
 * E1 operand registers recapture every forwarded or committed value for their
   sources while E1 holds, so a value survives the hold even when its
   producer commits during it.
@@ -701,8 +739,16 @@ synthesis.
    * - MAC-slot use in the 32-tap complex FIR
      - 97 % (specification's target 85 %)
      - 64 output blocks of 64 MAC operations and two read-outs, with loads
-       three bundles ahead and hardware loops removing the branches
+       three bundles ahead and hardware loops removing the branches. The
+       FIR steps its pointers by post-modify only, so the base read in R
+       adds no stall
+   * - Base or index of a load or store
+     - 0 cycles after post-modify, 1 after an SB ALU result in the bundle
+       before, 3, 2, 1 after a load at d = 1, 2, 3
+     - consumed in R, with the post-modified pointer forwarded from the E1
+       register
 
-The R-stage path (register read, forward, compare, next-PC select and program
-TCM address setup) is the longest control path and must be confirmed by
-synthesis early.
+The R-stage paths are the longest control paths and must be confirmed by
+synthesis early. One is register read, forward, compare, next-PC select and
+program TCM address setup. The other is register read, forward, AGU, word
+span, bank set, overlap compare and the parity of the E1 fields.

@@ -190,6 +190,51 @@ Top-level directed tests
 
 Still to write: every control register through MTC and MFC.
 
+Address in R
+------------
+
+The base and index of every load and store are consumed in R, and E1
+arbitrates from registered address, bank set and overlap. These tests measure
+the stall figures of the instruction set from the commit cycles and compare
+every run with the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Covers
+   * - ``e1time_pm_chain``
+     - 24 back-to-back post-modify loads and stores on two pointers commit
+       one per cycle, and a branch on the pointer right after its update
+       does not stall
+   * - ``e1time_base_stall``
+     - an SB ALU, MUL, VA scalar or load result used as base, as index and
+       as store data at d = 1 to 4, each stall checked against
+       max(0, A - U - d) with no E1 hold in the run
+   * - ``e1time_indexed``
+     - an index from MOVI, from a load and from the post-modified pointer of
+       the bundle before, and the index of a store at d = 2
+   * - ``e1time_circ_chain``, ``e1time_bitrev_chain``
+     - circular and bit-reversed post-modify chains commit one per cycle,
+       with the circular length written by MTC right before the first access
+   * - ``e1time_store_in_e1``
+     - word, halfword, byte, vector and nine-bank accesses that overlap the
+       store of the bundle just before, so the overlap comes from the entry
+       that store takes in the same cycle (24 such issues counted), with a
+       vector load stream between the pairs
+   * - ``e1time_held_drain``
+     - loads held in E1 on an entry that drains during the hold, for a full
+       word, a sub-word store merged by read-modify-write and a nine-bank
+       straddle. The held load requests no bank, so the drain completes
+   * - ``e1time_subword``
+     - byte and halfword stores behind overlapping stores at every byte
+       offset, and the loads behind them
+   * - ``e1time_upset``
+     - one flipped bit in the registered overlap vector, address, pointer,
+       read flag and bank set of a held access. Each one is refetched, and
+       the end state matches the model
+
 Replay and repair
 -----------------
 
