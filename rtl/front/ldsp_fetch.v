@@ -20,6 +20,8 @@ module ldsp_fetch (
     // R STAGE
     input wire        sc_redirect_r,
     input wire [14:0] sc_target_r,
+    input wire        sc_taken_r,
+    input wire        sc_loop_r,
     input wire        sc_loop_set_r,
     input wire        sc_loop_lvl_r,
     input wire [14:0] sc_loop_ls_r,
@@ -261,6 +263,8 @@ module ldsp_fetch (
       .cm_le1         (cm_le1),
       .cm_lc1         (cm_lc1),
       .sc_redirect_r  (redirect_r),
+      .sc_taken_r     (sc_taken_r),
+      .sc_loop_r      (sc_loop_r),
       .sc_loop_set_r  (sc_loop_set_r),
       .sc_loop_lvl_r  (sc_loop_lvl_r),
       .sc_loop_ls_r   (sc_loop_ls_r),

@@ -14,6 +14,8 @@ module ldsp_loop_ctl (
 
     // R STAGE
     input wire        sc_redirect_r,
+    input wire        sc_taken_r,
+    input wire        sc_loop_r,
     input wire        sc_loop_set_r,
     input wire        sc_loop_lvl_r,
     input wire [14:0] sc_loop_ls_r,
@@ -43,7 +45,7 @@ module ldsp_loop_ctl (
   // R STAGE COUNT STEPS
   wire [CountW-1:0] issue_count0;
   wire [CountW-1:0] issue_count1;
-  wire issue_end = iss_issue_r && !sc_redirect_r;
+  wire issue_end = iss_issue_r && !sc_taken_r;
   wire issue_back0 = dec_lpend_r[0] && (issue_count0[CountW-1:1] != 0);
   wire [1:0] issue_step;
 
@@ -66,8 +68,12 @@ module ldsp_loop_ctl (
       reg [CountW-1:0] issue_count_q;
 
       wire set = sc_loop_set_r && (sc_loop_lvl_r == level);
+      wire issue_set = iss_issue_r && sc_loop_r && (sc_loop_lvl_r == level);
       wire [CountW-1:0] align_next = align_count_q - {31'd0, fe_align_take && fe_align_step[level]};
 
+      // The redirect may leave R before its bundle issues. Fetch and the
+      // aligner then take the new loop or the R count at once, and the R
+      // count itself waits for the issue.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           start_q <= {PcW{1'b0}};
@@ -75,30 +81,33 @@ module ldsp_loop_ctl (
           last_q <= {(PcW - 2) {1'b0}};
           fetch_count_q <= {CountW{1'b0}};
           align_count_q <= {CountW{1'b0}};
-          issue_count_q <= {CountW{1'b0}};
         end else if (cm_squash) begin
           start_q <= squash_start[PcW*level+:PcW];
           end_q <= squash_end[PcW*level+:PcW];
           last_q <= squash_end[PcW*level+2+:PcW-2] - 13'd1;
           fetch_count_q <= squash_count[CountW*level+:CountW];
           align_count_q <= squash_count[CountW*level+:CountW];
-          issue_count_q <= squash_count[CountW*level+:CountW];
         end else if (set) begin
           start_q <= sc_loop_ls_r;
           end_q <= sc_loop_le_r;
           last_q <= sc_loop_le_r[PcW-1:2] - 13'd1;
           fetch_count_q <= sc_loop_cnt_r;
           align_count_q <= sc_loop_cnt_r;
-          issue_count_q <= sc_loop_cnt_r;
         end else if (sc_redirect_r) begin
           fetch_count_q <= issue_count_q;
           align_count_q <= issue_count_q;
         end else begin
-          issue_count_q <= issue_count_q - {31'd0, issue_step[level]};
           align_count_q <= align_next;
           if (fe_fetch_resync) fetch_count_q <= align_next;
           else if (fe_fetch_load) fetch_count_q <= fe_fetch_next[CountW*level+:CountW];
         end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) issue_count_q <= {CountW{1'b0}};
+        else if (cm_squash) issue_count_q <= squash_count[CountW*level+:CountW];
+        else if (issue_set) issue_count_q <= sc_loop_cnt_r;
+        else issue_count_q <= issue_count_q - {31'd0, issue_step[level]};
       end
 
       assign fe_loop_start[PcW*level+:PcW] = start_q;

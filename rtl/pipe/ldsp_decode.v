@@ -20,7 +20,6 @@ module ldsp_decode (
     // PIPELINE CONTROL
     input iss_issue_r,
     input sc_redirect_r,
-    input sc_loop_set_r,
     input cm_squash,
 
     // D TO R REGISTER
@@ -28,6 +27,8 @@ module ldsp_decode (
     output [14:0] dec_pc_r,
     output [ 2:0] dec_len_r,
     output [14:0] dec_next_pc_r,
+    output [14:0] dec_target_r,
+    output [14:0] dec_seq_pc_r,
     output [ 1:0] dec_lpend_r,
     output [ 1:0] dec_lpback_r,
     output        dec_sb_v_r,
@@ -353,13 +354,21 @@ module ldsp_decode (
   wire quiet_d = illegal_d | ecc_found;
   wire [3:0] slot_live = slot_present & {4{!quiet_d}};
 
+  // TRANSFER TARGETS
+  // Branch offsets count from the bundle PC and loop ends from the PC after
+  // the bundle. R then selects between these registered PCs.
+  wire [14:0] seq_pc_d = fe_pc_d + {10'd0, fe_len_d, 2'b00};
+  wire [14:0] target_base_d = (sb_loop || sb_loopi) ? seq_pc_d : fe_pc_d;
+  wire [14:0] target_d = target_base_d + {sb_syl[LDSP_SB_IMM13_HI:0], 2'b00};
+
   // D TO R REGISTER
   localparam integer BUS_W = 1 + 15 + 3 + 15 + 2 + 2 + 4 * 33 + 1 + 1 + 1 + 8 + 12 + 2 +
       30 + 6 + 6 + 20 + 4 + 8 + 20 + 5 + 12 + 3 + 1 + 1 + 2;
 
+  // The redirect empties D whether or not its bundle issues in this cycle.
+  // The target then waits in D until R issues.
   wire release_r = !dec_v_r | iss_issue_r;
-  wire redirect_r = iss_issue_r & (sc_redirect_r | sc_loop_set_r);
-  assign dec_take_d = fe_v_d & release_r & !redirect_r & !cm_squash;
+  assign dec_take_d = fe_v_d & release_r & !sc_redirect_r & !cm_squash;
 
   wire [BUS_W-1:0] bus_d = {
     dec_take_d,
@@ -397,6 +406,10 @@ module ldsp_decode (
     vm_syl[LDSP_VM_ACC_HI:LDSP_VM_ACC_LO]
   };
 
+  // The targets share the parity bit of the bundle copy. Issue checks that
+  // bit against the bundle fields only, so the targets' own parity is folded
+  // back out of dec_par_r, and an upset in a target still shows there.
+  reg [29:0] target_q;
   reg [BUS_W-1:0] bus_q;
   reg dec_par_q;
 
@@ -413,8 +426,16 @@ module ldsp_decode (
   end
 
   always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      target_q <= 30'd0;
+    end else if (release_r || cm_squash) begin
+      target_q <= {target_d, seq_pc_d};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) dec_par_q <= 1'b0;
-    else if (release_r || cm_squash) dec_par_q <= ^bus_d;
+    else if (release_r || cm_squash) dec_par_q <= ^{bus_d, target_d, seq_pc_d};
     else dec_par_q <= dec_par;
   end
 
@@ -454,6 +475,7 @@ module ldsp_decode (
     dec_acc_idx_r
   } = bus_q;
 
-  assign dec_par_r = dec_par;
+  assign {dec_target_r, dec_seq_pc_r} = target_q;
+  assign dec_par_r = dec_par ^ (^target_q);
 
 endmodule

@@ -44,6 +44,7 @@ module ldsp_issue (
     input  cm_squash,
     output iss_stall_r,
     output iss_issue_r,
+    output iss_sb_ready_r, // the branch slot's R operands are ready
 
     // STAGE VALIDS AND TAGS
     output       iss_v_e1,
@@ -395,6 +396,12 @@ module ldsp_issue (
   end
 
   assign iss_stall_r = dec_v_r && ((|swait_r) || (|vwait_r));
+
+  // SCALAR SLOT READINESS
+  // Ports 0 and 1 carry the branch compare, JR and CALLR target and LOOP
+  // count. The early redirect waits only for these, so a stall on another
+  // slot's operand hides in the branch shadow.
+  assign iss_sb_ready_r = !(|swait_r[1:0]);
   assign iss_issue_r = dec_v_r && !iss_stall_r && !ls_hold_e1 && !cm_squash;
 
   // READ ERRORS

@@ -4,10 +4,14 @@ module ldsp_scalar (
     input wire rst_n,
 
     // R stage
+    input wire         dec_v_r,
     input wire         dec_sb_v_r,
     input wire [ 31:0] dec_sb_syl_r,
     input wire [ 14:0] dec_pc_r,
     input wire [  2:0] dec_len_r,
+    input wire [ 14:0] dec_target_r,    // branch target or loop end, from D
+    input wire [ 14:0] dec_seq_pc_r,    // fall-through PC, from D
+    input wire         iss_sb_ready_r,
     // Only the SB operands (ports 0 and 1) of the shared operand buses are used.
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [191:0] iss_sop_r,
@@ -24,6 +28,8 @@ module ldsp_scalar (
     // Fetch redirect and loop setup
     output wire        sc_redirect_r,
     output wire [14:0] sc_target_r,
+    output wire        sc_taken_r,     // the bundle in R takes a transfer
+    output wire        sc_loop_r,      // the bundle in R sets up a loop
     output wire        sc_loop_set_r,
     output wire        sc_loop_lvl_r,
     output wire [14:0] sc_loop_ls_r,
@@ -102,8 +108,9 @@ module ldsp_scalar (
   endfunction
 
   // R STAGE TRANSFER RESOLUTION
-  // The compares and the target mux stay shallow because sc_redirect_r drives
-  // the program TCM address in this cycle.
+  // D has already formed every PC-relative target, so after the compare only
+  // a select between registered PCs reaches the program TCM address. JR and
+  // CALLR are the only targets taken from the forward network.
   wire [5:0] opcode_r = dec_sb_syl_r[LDSP_SYL_OPC_HI:LDSP_SYL_OPC_LO];
   wire [XLen-1:0] rs1_r = iss_sop_r[XLen-1:0];
   wire [XLen-1:0] rs2_r = iss_sop_r[2*XLen-1:XLen];
@@ -112,9 +119,6 @@ module ldsp_scalar (
   wire less_r = ($signed(rs1_r) < $signed(rs2_r));
   wire less_unsigned_r = (rs1_r < rs2_r);
 
-  wire [PcW-1:0] seq_pc_r = dec_pc_r + {10'd0, dec_len_r, 2'b00};
-  wire [PcW-1:0] branch_target_r = dec_pc_r + {dec_sb_syl_r[LDSP_SB_IMM13_HI-:13], 2'b00};
-  wire [PcW-1:0] loop_end_r = seq_pc_r + {dec_sb_syl_r[LDSP_SB_LEND_HI-:13], 2'b00};
   wire [XLen-1:0] loop_count_r = (opcode_r == LDSP_SB_LOOPI) ?
       {{(XLen - 9) {1'b0}}, dec_sb_syl_r[LDSP_SB_LCNT_HI:LDSP_SB_LCNT_LO]} : rs1_r;
   wire loop_skip_r = (loop_count_r == {XLen{1'b0}});
@@ -124,7 +128,7 @@ module ldsp_scalar (
 
   always @(*) begin
     taken_r  = 1'b0;
-    target_r = branch_target_r;
+    target_r = dec_target_r;
     case (opcode_r)
       LDSP_SB_BEQ: taken_r = equal_r;
       LDSP_SB_BNE: taken_r = !equal_r;
@@ -139,20 +143,39 @@ module ldsp_scalar (
       end
       LDSP_SB_LOOP, LDSP_SB_LOOPI: begin
         taken_r  = 1'b1;
-        target_r = loop_skip_r ? loop_end_r : seq_pc_r;
+        target_r = loop_skip_r ? dec_target_r : dec_seq_pc_r;
       end
       default: ;
     endcase
   end
 
   wire issue_sb_r = iss_issue_r && dec_sb_v_r;
+  wire transfer_r = dec_v_r && dec_sb_v_r && taken_r;
 
-  assign sc_redirect_r = issue_sb_r && taken_r;
+  // EARLY REDIRECT
+  // The redirect leaves as soon as the branch slot's operands are ready and
+  // does not wait for issue, so neither the E1 hold nor another slot's stall
+  // reaches the program TCM address. The flag belongs to the bundle in R. It
+  // marks a bundle whose redirect has gone, so the bundle never sends a
+  // second one, and it clears whenever R takes a new bundle or a bubble.
+  // The squash is left out of the redirect to keep it off the TCM address.
+  // Every user of the redirect gives the squash priority instead.
+  reg  sc_sent_q;
+  wire keep_r = dec_v_r && !iss_issue_r && !cm_squash;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sc_sent_q <= 1'b0;
+    else sc_sent_q <= keep_r && (sc_sent_q || sc_redirect_r);
+  end
+
+  assign sc_redirect_r = transfer_r && iss_sb_ready_r && !sc_sent_q;
   assign sc_target_r   = target_r;
-  assign sc_loop_set_r = issue_sb_r && is_loop_op(opcode_r);
+  assign sc_taken_r    = transfer_r;
+  assign sc_loop_r     = dec_sb_v_r && is_loop_op(opcode_r);
+  assign sc_loop_set_r = sc_redirect_r && is_loop_op(opcode_r);
   assign sc_loop_lvl_r = dec_sb_syl_r[LDSP_SB_LVL];
-  assign sc_loop_ls_r  = seq_pc_r;
-  assign sc_loop_le_r  = loop_end_r;
+  assign sc_loop_ls_r  = dec_seq_pc_r;
+  assign sc_loop_le_r  = dec_target_r;
   assign sc_loop_cnt_r = loop_count_r;
 
   // STAGE CONTROL WORD

@@ -128,6 +128,7 @@ module ldsp_core #(
   // ISSUE
   wire          iss_stall_r;
   wire          iss_issue_r;
+  wire          iss_sb_ready_r;
   wire          iss_v_e1;
   wire          iss_v_e2;
   wire          iss_v_e3;
@@ -190,6 +191,10 @@ module ldsp_core #(
   wire [   4:0] sc_creg_ridx_e1;
   wire          sc_redirect_r;
   wire [  14:0] sc_target_r;
+  wire          sc_taken_r;
+  wire          sc_loop_r;
+  wire [  14:0] dec_target_r;
+  wire [  14:0] dec_seq_pc_r;
   wire          sc_loop_set_r;
   wire          sc_loop_lvl_r;
   wire [  14:0] sc_loop_ls_r;
@@ -566,6 +571,8 @@ module ldsp_core #(
       .dec_take_d    (dec_take_d),
       .sc_redirect_r (sc_redirect_r),
       .sc_target_r   (sc_target_r),
+      .sc_taken_r    (sc_taken_r),
+      .sc_loop_r     (sc_loop_r),
       .sc_loop_set_r (sc_loop_set_r),
       .sc_loop_lvl_r (sc_loop_lvl_r),
       .sc_loop_ls_r  (sc_loop_ls_r),
@@ -608,12 +615,13 @@ module ldsp_core #(
       .dec_take_d     (dec_take_d),
       .iss_issue_r    (iss_issue_r),
       .sc_redirect_r  (sc_redirect_r),
-      .sc_loop_set_r  (sc_loop_set_r),
       .cm_squash      (cm_squash),
       .dec_v_r        (dec_v_r),
       .dec_pc_r       (dec_pc_r),
       .dec_len_r      (dec_len_r),
       .dec_next_pc_r  (dec_next_pc_r),
+      .dec_target_r   (dec_target_r),
+      .dec_seq_pc_r   (dec_seq_pc_r),
       .dec_lpend_r    (dec_lpend_r),
       .dec_lpback_r   (dec_lpback_r),
       .dec_sb_v_r     (dec_sb_v_r),
@@ -689,6 +697,7 @@ module ldsp_core #(
       .cm_squash      (cm_squash),
       .iss_stall_r    (iss_stall_r),
       .iss_issue_r    (iss_issue_r),
+      .iss_sb_ready_r (iss_sb_ready_r),
       .iss_v_e1       (iss_v_e1),
       .iss_v_e2       (iss_v_e2),
       .iss_v_e3       (iss_v_e3),
@@ -851,10 +860,14 @@ module ldsp_core #(
   ldsp_scalar u_scalar (
       .clk            (clk),
       .rst_n          (rst_n),
+      .dec_v_r        (dec_v_r),
       .dec_sb_v_r     (dec_sb_v_r),
       .dec_sb_syl_r   (dec_sb_syl_r),
       .dec_pc_r       (dec_pc_r),
       .dec_len_r      (dec_len_r),
+      .dec_target_r   (dec_target_r),
+      .dec_seq_pc_r   (dec_seq_pc_r),
+      .iss_sb_ready_r (iss_sb_ready_r),
       .iss_sop_r      (iss_sop_r),
       .iss_issue_r    (iss_issue_r),
       .iss_sop_e1     (iss_sop_e1),
@@ -864,6 +877,8 @@ module ldsp_core #(
       .cm_squash      (cm_squash),
       .sc_redirect_r  (sc_redirect_r),
       .sc_target_r    (sc_target_r),
+      .sc_taken_r     (sc_taken_r),
+      .sc_loop_r      (sc_loop_r),
       .sc_loop_set_r  (sc_loop_set_r),
       .sc_loop_lvl_r  (sc_loop_lvl_r),
       .sc_loop_ls_r   (sc_loop_ls_r),
