@@ -19,6 +19,7 @@ dv/bind/ldsp_inject_sva.sv
 dv/bind/ldsp_issue_sva.sv
 dv/bind/ldsp_lsu_sva.sv
 dv/bind/ldsp_ptcm_sva.sv
+dv/bind/ldsp_scalar_sva.sv
 dv/bind/ldsp_scrub_sva.sv
 dv/bind/ldsp_vmac_sva.sv
 dv/bind/ldsp_valu_sva.sv

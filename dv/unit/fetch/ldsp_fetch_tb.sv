@@ -29,6 +29,8 @@ module ldsp_fetch_tb;
   logic dec_take_d;
   logic sc_redirect_r;
   logic [14:0] sc_target_r;
+  logic sc_taken_r;
+  logic sc_loop_r;
   logic sc_loop_set_r;
   logic sc_loop_lvl_r;
   logic [14:0] sc_loop_ls_r;
@@ -106,6 +108,8 @@ module ldsp_fetch_tb;
       .dec_take_d    (dec_take_d),
       .sc_redirect_r (sc_redirect_r),
       .sc_target_r   (sc_target_r),
+      .sc_taken_r    (sc_taken_r),
+      .sc_loop_r     (sc_loop_r),
       .sc_loop_set_r (sc_loop_set_r),
       .sc_loop_lvl_r (sc_loop_lvl_r),
       .sc_loop_ls_r  (sc_loop_ls_r),
@@ -384,14 +388,31 @@ module ldsp_fetch_tb;
   wire [14:0] r_loop_start = r_pc + {10'd0, r_len, 2'b00};
   wire [14:0] r_loop_end = r_loop_start + {r_act.body, 2'b00};
 
-  assign iss_issue_r = r_v && !stall_q && !hold && !cm_squash;
+  // An E1 hold stops issue but not the redirect, which leaves once per R
+  // bundle as soon as its operands are ready (no stall).
+  logic e1_hold = 1'b0;
+  int hold_percent = 0;
+  int hold_left = 0;
+  logic sent_q = 1'b0;
+  bit hold_seen[longint];
+  longint fire_cycle = 0;  // redirect of the bundle in R
+  longint last_fire = 0;  // redirect of the last issued bundle
+  longint late_after_hold = 0;
+  // The redirect is not held back by a squash, which fetch must give
+  // priority.
+  wire ready_r = r_v && !stall_q && !hold;
+  wire fire_r = ready_r && (r_act.kind != ACT_NONE) && !sent_q;
+
+  assign iss_issue_r = ready_r && !e1_hold && !cm_squash;
   // The scalar unit raises sc_redirect_r with a loop setup. Some runs leave
   // it low, which fetch must treat the same way.
   bit loop_redirects = 1'b1;
 
-  assign sc_redirect_r = iss_issue_r && ((r_act.kind == ACT_BRANCH) ||
+  assign sc_redirect_r = fire_r && ((r_act.kind == ACT_BRANCH) ||
       ((r_act.kind == ACT_LOOP) && loop_redirects));
-  assign sc_loop_set_r = iss_issue_r && (r_act.kind == ACT_LOOP);
+  assign sc_loop_set_r = fire_r && (r_act.kind == ACT_LOOP);
+  assign sc_taken_r = r_v && (r_act.kind != ACT_NONE);
+  assign sc_loop_r = r_v && (r_act.kind == ACT_LOOP);
   assign sc_target_r = (r_act.kind == ACT_BRANCH) ? r_act.target :
       ((r_act.count == 0) ? r_loop_end : r_loop_start);
   assign sc_loop_lvl_r = r_act.level;
@@ -498,15 +519,31 @@ module ldsp_fetch_tb;
         if (cost > 12) fail($sformatf("replay of pc %h adds %0d cycles to the run", fault_pc, cost));
       end
     end else if (timed && !first_after_squash) begin
-      longint gap = cycle - last_issue;
-      longint want = last_redirect ? 3 : 1;
-      if (gap != want) fail($sformatf("pc %h issued %0d cycles after the previous bundle, expected %0d", r_pc, gap, want));
+      // The bundle reaches R one cycle after the previous issue, or three
+      // after an early redirect, and then issues in the first cycle without
+      // an E1 hold.
+      // After a hold a sequential bundle may come later, because fetch
+      // stops reading ahead into a full buffer.
+      longint want = last_redirect ? last_fire + 3 : last_issue + 1;
+      bit held = 1'b0;
+      if (want <= last_issue) want = last_issue + 1;
+      while (want < cycle && hold_seen.exists(want) && hold_seen[want]) want++;
+      for (longint at = last_issue - 16; at < cycle; at++) begin
+        if (hold_seen.exists(at) && hold_seen[at]) held = 1'b1;
+      end
+      if (held && !last_redirect && cycle > want) begin
+        late_after_hold++;
+      end else if (cycle != want) begin
+        fail($sformatf("pc %h issued %0d cycles after the previous bundle, expected %0d", r_pc,
+                       cycle - last_issue, want - last_issue));
+      end
       timed_bundles++;
       if (last_redirect) redirects_timed++;
     end
     first_after_squash = 1'b0;
     last_issue = cycle;
     last_redirect = redirect;
+    last_fire = fire_r ? cycle : fire_cycle;
     issued++;
     visits[model_pc] = (visits.exists(model_pc) ? visits[model_pc] : 0) + 1;
 
@@ -527,7 +564,21 @@ module ldsp_fetch_tb;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    hold_seen[cycle] = e1_hold;
+    if (hold_seen.exists(cycle - 64)) hold_seen.delete(cycle - 64);
+    if (rst_n && fire_r) fire_cycle = cycle;
     if (rst_n) begin
+      if (cm_squash || iss_issue_r) sent_q <= 1'b0;
+      else if (fire_r) sent_q <= 1'b1;
+      if (hold_left > 0) begin
+        hold_left--;
+        e1_hold <= 1'b1;
+      end else if ($urandom_range(0, 99) < hold_percent) begin
+        hold_left = $urandom_range(0, 5);
+        e1_hold <= 1'b1;
+      end else begin
+        e1_hold <= 1'b0;
+      end
       if (iss_issue_r) begin
         if (replay_mode && bundle_fault()) fault_pending = 1'b1;
         else check_issue();
@@ -1088,6 +1139,7 @@ module ldsp_fetch_tb;
   task automatic test_random();
     timed = 1'b0;
     stall_percent = 30;
+    hold_percent = 20;
     dma_percent = 40;
     squash_percent = 20;
     background = 1'b1;
@@ -1122,6 +1174,7 @@ module ldsp_fetch_tb;
       join
     end
     stall_percent = 0;
+    hold_percent = 0;
     stall_burst = 1'b0;
     dma_percent = 0;
     squash_percent = 0;
@@ -1591,6 +1644,7 @@ module ldsp_fetch_tb;
   longint fetch_denied = 0;
   longint redirect_denied = 0;
   longint pair_reads = 0;
+  longint early_redirects = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -1599,6 +1653,7 @@ module ldsp_fetch_tb;
       if (u_fetch.drop && u_fetch.reread_q) second_drops++;
       if (fe_req_f1 && !pt_gnt_f1) fetch_denied++;
       if (sc_redirect_r && !pt_gnt_f1) redirect_denied++;
+      if (fire_r && !iss_issue_r) early_redirects++;
       if (u_fetch.line_gnt && u_fetch.req_pair && !u_fetch.restart_q) pair_reads++;
     end
   end
@@ -1632,6 +1687,13 @@ module ldsp_fetch_tb;
     $display("nested loops done: errors %0d", errors);
     test_body_transfers();
     $display("body transfers done: %0d redirects timed, errors %0d", redirects_timed, errors);
+    hold_percent = 30;
+    test_branches();
+    test_nested();
+    test_body_transfers();
+    hold_percent = 0;
+    $display("transfers under E1 holds done: %0d redirects timed, %0d sent before issue, %0d late after a hold, errors %0d",
+             redirects_timed, early_redirects, late_after_hold, errors);
     test_squash_sweep();
     $display("squash sweep done: errors %0d", errors);
     test_wrap();
