@@ -1,11 +1,13 @@
 -- The F1 to C pipeline of one fixed loop program, one clock per "cycle"
--- rule. To finish in about two minutes it leaves out bundles longer than one
+-- rule. To finish in about three minutes it leaves out bundles longer than one
 -- syllable (a line holds two, so no bundle crosses a line or straddles a
 -- loop end), a fetch buffer deeper than two lines, values beyond modulo 2
 -- (one scalar register and one accumulator carry the data), more than one
 -- store in the store buffer, counts above 2 and MTC, and allows per run one
 -- E1 hold, one interrupt, one halt request, one front-end count upset and
--- two errors, the second only during a replay.
+-- two errors, the second only during a replay. A taken transfer sends its
+-- redirect in its first ready cycle in R, also during the E1 hold, and a flag
+-- kept with the R bundle stops a second one.
 --
 -- Program (PC in syllables, LEn is an exclusive end):
 --   0  LOOPI 1, N1, body 1..4       LS1 = 1, LE1 = 5
@@ -34,6 +36,8 @@ const
   OLD_NO_MISS_RESTART : false;
   OLD_NO_PC_CHECK : false;
   OLD_HOLD_UNTIL_COMMIT : false;
+  OLD_REDIRECT_AT_ISSUE : false;
+  OLD_SENT_SET_WINS : false;
 
 type
   pc_t : 0..NPC-1;
@@ -90,6 +94,7 @@ var
   -- pipeline
   r : stage_t;
   r_cnt : counts_t;
+  r_sent : boolean;        -- the bundle in R has sent its redirect
   e1 : stage_t;
   e2 : stage_t;
   e3 : stage_t;
@@ -264,6 +269,7 @@ procedure squash(restart : pc_t);
 begin
   clear_front();
   clear_stage(r);
+  r_sent := false;
   clear_stage(e1);
   clear_stage(e2);
   clear_stage(e3);
@@ -352,13 +358,15 @@ rule "cycle"
   !halted
   & (ev = EV_NONE | (errors < MAX_ERRORS & c.v & (errors = 0 | replay_active)))
   & (!hold | (holds < MAX_HOLDS & e1.v))
-  & (!taken | (r.v & r.pc = 2))
+  & (!taken | (r.v & r.pc = 2 & !r_sent))
 ==>
 var old_c : stage_t;
 var old_e3 : stage_t;
 var old_e2 : stage_t;
 var squashed : boolean;
 var redirect : boolean;
+var ready : boolean;
+var setup : 0..2;         -- loop level 1, or level 0, set up by the bundle in R
 var target : pc_t;
 var issue : boolean;
 var p : 0..4;
@@ -466,19 +474,46 @@ begin
       acc_read := file_acc;
     end;
 
-    -- R STALL AND ISSUE
-    issue := false;
+    -- R STALL, REDIRECT AND ISSUE
+    -- The redirect leaves when the operands are ready, once per bundle in
+    -- R, and does not wait for the E1 hold.
+    ready := false;
     redirect := false;
-    if r.v & !hold then
-      issue := true;
+    took := false;
+    setup := 0;
+    if r.v then
+      ready := true;
       p := x_producer(0);
       if p != 0 & writes_x(r.pc) then
         -- an E1 consumer needs the producer available one stage on
-        if p + 1 < x_avail(stage_pc(p)) then issue := false; end;
+        if p + 1 < x_avail(stage_pc(p)) then ready := false; end;
       end;
       if p != 0 & r.pc = 2 then
-        if p < x_avail(stage_pc(p)) then issue := false; end;
+        if p < x_avail(stage_pc(p)) then ready := false; end;
       end;
+    end;
+    issue := ready & !hold;
+    if ready then
+      switch r.pc
+      case 0:
+        took := true;
+        setup := 1;
+        if n1 = 0 then target := 5; else target := 1; end;
+      case 1:
+        took := true;
+        setup := 2;
+        if n0 = 0 then target := wrap(le0_prog); else target := 2; end;
+      case 2:
+        took := taken | r_sent;
+        target := 3;
+      case 5:
+        took := true;
+        target := 0;
+      else
+      end;
+    end;
+    if took & !r_sent & (issue | !OLD_REDIRECT_AT_ISSUE) then
+      redirect := true;
     end;
     if issue then
       issued := r;
@@ -526,52 +561,49 @@ begin
       clear_stage(e1);
     end;
 
-    -- R TO E1, with branch, jump and loop setup resolved here
+    -- R TO E1, the R count moves only here
     if issue then
       e1 := issued;
-      took := false;
-      switch r.pc
-      case 0:
-        fe_loops.ls1 := 1;
-        fe_loops.le1 := 5;
-        r_cnt.c1 := n1;
-        took := true;
-        if n1 = 0 then target := 5; else target := 1; end;
-      case 1:
-        fe_loops.ls0 := 2;
-        fe_loops.le0 := le0_prog;
-        r_cnt.c0 := n0;
-        took := true;
-        if n0 = 0 then target := wrap(le0_prog); else target := 2; end;
-      case 2:
-        took := taken;
-        target := 3;
-      case 5:
-        took := true;
-        target := 0;
-      else
-      end;
       e1.tk := took;
-      if took then
-        redirect := true;
+      switch setup
+      case 1:
+        r_cnt.c1 := n1;
+      case 2:
+        r_cnt.c0 := n0;
       else
-        k := r_cnt;
-        loop_step(r.pc + 1, fe_loops, k, nxt, back);
-        r_cnt := k;
-        assert fe_upset | (back = r.back & nxt = r.nxt)
-          "aligner and R disagree on a loop-back";
+        if !took then
+          k := r_cnt;
+          loop_step(r.pc + 1, fe_loops, k, nxt, back);
+          r_cnt := k;
+          assert fe_upset | (back = r.back & nxt = r.nxt)
+            "aligner and R disagree on a loop-back";
+        end;
       end;
       clear_stage(r);
+      r_sent := OLD_SENT_SET_WINS & redirect;
+    elsif redirect then
+      r_sent := true;
     end;
 
     if redirect then
-      -- A redirect reloads fetch and the aligner from the R counts.
+      -- A redirect reloads fetch and the aligner from the R counts, with
+      -- the new loop of a setup, as if its bundle issued now.
       clear_front();
       apc := target;
       fpc := target;
+      k := r_cnt;
+      if setup = 1 then
+        fe_loops.ls1 := 1;
+        fe_loops.le1 := 5;
+        k.c1 := n1;
+      elsif setup = 2 then
+        fe_loops.ls0 := 2;
+        fe_loops.le0 := le0_prog;
+        k.c0 := n0;
+      end;
       if !OLD_REDIRECT_KEEPS_COUNTS then
-        fetch_cnt := r_cnt;
-        align_cnt := r_cnt;
+        fetch_cnt := k;
+        align_cnt := k;
       end;
     else
       -- D TO R from the head line of the fetch buffer
@@ -700,6 +732,7 @@ begin
   replay_active := false;
   undefine replay_pc;
   undefine replay_cycles;
+  r_sent := false;
   squash(0);
 end;
 
@@ -737,6 +770,7 @@ ruleset a : cnt_t; b : 1..MAXCNT; short : boolean do
     halt_pending := false;
     halt_used := false;
     fe_upset := false;
+    r_sent := false;
     squash(0);
   end;
 end;
