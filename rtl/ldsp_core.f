@@ -44,6 +44,7 @@ rtl/ctrl/ldsp_scrub_walk.v
 rtl/ctrl/ldsp_repair.v
 rtl/bus/ldsp_apb.v
 rtl/bus/ldsp_axi.v
+rtl/bus/ldsp_axi_beatq.v
 rtl/bus/ldsp_axi_burst.v
 rtl/bus/ldsp_axi_rd.v
 rtl/bus/ldsp_axi_wr.v

@@ -33,9 +33,17 @@ module ldsp_axi_sva #(
     input logic                s_axi_rvalid,
     input logic                s_axi_rready,
     input logic                axi_pt_req,
+    input logic                axi_pt_we,
+    input logic [        11:0] axi_pt_addr,
+    input logic [        63:0] axi_pt_wdata,
+    input logic [         7:0] axi_pt_wstrb,
     input logic                pt_dma_gnt,
     input logic                pt_dma_rsp,
     input logic                axi_dt_req,
+    input logic                axi_dt_we,
+    input logic [        12:0] axi_dt_addr,
+    input logic [        63:0] axi_dt_wdata,
+    input logic [         7:0] axi_dt_wstrb,
     input logic                dt_dma_gnt,
     input logic                dt_dma_rsp,
     input logic                rd_pt_q2,
@@ -188,6 +196,25 @@ module ldsp_axi_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
     s_axi_bvalid && b_open |-> s_axi_bid == b_id_head);
 
+  // TCM REQUESTS
+  // A refused beat stays on the port unchanged, so its wait is counted from
+  // the cycle it was first presented.
+  a_pt_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    axi_pt_req && !pt_dma_gnt |=> axi_pt_req && $stable(
+      {axi_pt_we, axi_pt_addr}
+  ) && (!axi_pt_we || $stable(
+      {axi_pt_wdata, axi_pt_wstrb}
+  )));
+
+  a_dt_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    axi_dt_req && !dt_dma_gnt |=> axi_dt_req && $stable(
+      {axi_dt_we, axi_dt_addr}
+  ) && (!axi_dt_we || $stable(
+      {axi_dt_wdata, axi_dt_wstrb}
+  )));
+
   // TCM RESPONSES
   a_pt_rsp_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -240,9 +267,17 @@ bind ldsp_axi ldsp_axi_sva #(
     .s_axi_rvalid (s_axi_rvalid),
     .s_axi_rready (s_axi_rready),
     .axi_pt_req   (axi_pt_req),
+    .axi_pt_we    (axi_pt_we),
+    .axi_pt_addr  (axi_pt_addr),
+    .axi_pt_wdata (axi_pt_wdata),
+    .axi_pt_wstrb (axi_pt_wstrb),
     .pt_dma_gnt   (pt_dma_gnt),
     .pt_dma_rsp   (pt_dma_rsp),
     .axi_dt_req   (axi_dt_req),
+    .axi_dt_we    (axi_dt_we),
+    .axi_dt_addr  (axi_dt_addr),
+    .axi_dt_wdata (axi_dt_wdata),
+    .axi_dt_wstrb (axi_dt_wstrb),
     .dt_dma_gnt   (dt_dma_gnt),
     .dt_dma_rsp   (dt_dma_rsp),
     .rd_pt_q2     (u_rd.rd_pt_q2),

@@ -179,19 +179,36 @@ module ldsp_axi #(
   );
 
   // PORT ARBITRATION
-  // When both channels want one port, the channel not served last time wins.
+  // When both channels want one port, the channel not served last time wins. A
+  // beat that is refused keeps the port until its grant, so that the other
+  // channel never restarts its wait. The grants reach only flops here and in
+  // the beat queues, which retire a beat in the cycle after its grant.
   reg  dt_rd_first_q;
   reg  pt_rd_first_q;
-  wire dt_pick_rd = rd_req_dt & (~wr_req_dt | dt_rd_first_q);
-  wire pt_pick_rd = rd_req_pt & (~wr_req_pt | pt_rd_first_q);
+  reg  dt_wait_q;
+  reg  pt_wait_q;
+  reg  dt_wait_rd_q;
+  reg  pt_wait_rd_q;
+  wire dt_rd_turn = dt_wait_q ? dt_wait_rd_q : (~wr_req_dt | dt_rd_first_q);
+  wire pt_rd_turn = pt_wait_q ? pt_wait_rd_q : (~wr_req_pt | pt_rd_first_q);
+  wire dt_pick_rd = rd_req_dt & dt_rd_turn;
+  wire pt_pick_rd = rd_req_pt & pt_rd_turn;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dt_rd_first_q <= 1'b0;
       pt_rd_first_q <= 1'b0;
+      dt_wait_q     <= 1'b0;
+      pt_wait_q     <= 1'b0;
+      dt_wait_rd_q  <= 1'b0;
+      pt_wait_rd_q  <= 1'b0;
     end else begin
       if (axi_dt_req && dt_dma_gnt) dt_rd_first_q <= ~dt_pick_rd;
       if (axi_pt_req && pt_dma_gnt) pt_rd_first_q <= ~pt_pick_rd;
+      dt_wait_q    <= axi_dt_req & ~dt_dma_gnt;
+      pt_wait_q    <= axi_pt_req & ~pt_dma_gnt;
+      dt_wait_rd_q <= dt_pick_rd;
+      pt_wait_rd_q <= pt_pick_rd;
     end
   end
 

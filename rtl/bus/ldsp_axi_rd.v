@@ -23,7 +23,7 @@ module ldsp_axi_rd #(
     output                rd_req_dt,
     output                rd_req_pt,
     output     [    15:3] rd_word,
-    input                 rd_gnt,
+    input                 rd_gnt,         // the presented beat is granted
     // PORT RESPONSE
     input      [    63:0] dt_dma_rdata,
     input                 dt_dma_ue,
@@ -69,59 +69,75 @@ module ldsp_axi_rd #(
   );
 
   // ADDRESS DECODE
-  wire       hit_dt = (beat_addr[31:16] == LDSP_AXI_DTCM_BASE[31:16]);
-  wire       hit_pt = (beat_addr[31:15] == LDSP_AXI_PTCM_BASE[31:15]);
-  wire       hit_none = ~hit_dt & ~hit_pt;
+  wire hit_dt = (beat_addr[31:16] == LDSP_AXI_DTCM_BASE[31:16]);
+  wire hit_pt = (beat_addr[31:15] == LDSP_AXI_PTCM_BASE[31:15]);
+
+  // BEAT QUEUE
+  // Fields are {data TCM, program TCM, last, ID, word}.
+  localparam integer BEAT_W = 2 + 1 + ID_W + 15;
+
+  wire              queue_space;
+  wire              pres_valid;
+  wire [BEAT_W-1:0] pres_beat;
+  wire              take;
+  wire              ack;
+  wire [BEAT_W-1:0] acked_beat;
+
+  assign beat_take = beat_valid & queue_space;
+
+  ldsp_axi_beatq #(
+      .W(BEAT_W)
+  ) u_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .push_i (beat_take),
+      .data_i ({hit_dt, hit_pt, beat_last, beat_id, beat_addr[17:3]}),
+      .space_o(queue_space),
+      .valid_o(pres_valid),
+      .beat_o (pres_beat),
+      .take_i (take),
+      .ack_o  (ack),
+      .acked_o(acked_beat)
+  );
+
+  wire       pres_dt = pres_beat[BEAT_W-1];
+  wire       pres_pt = pres_beat[BEAT_W-2];
+  wire       pres_none = ~pres_dt & ~pres_pt;
 
   // ISSUE
   // A beat issues only when the response FIFO has room for it and for every beat
-  // still in flight, so RREADY back-pressure never drops data.
-  reg        valid_q1;
+  // still in flight, so RREADY back-pressure never drops data. A beat outside
+  // both TCMs needs no grant.
   reg        valid_q2;
   wire [2:0] fifo_count;
-  wire [3:0] occupancy = {1'b0, fifo_count} + {3'd0, valid_q1} + {3'd0, valid_q2};
+  wire [3:0] occupancy = {1'b0, fifo_count} + {3'd0, ack} + {3'd0, valid_q2};
   wire       room = (occupancy < RFIFO_DEPTH[3:0]);
-  wire       issue_ok = beat_valid & room;
+  wire       issue_ok = pres_valid & room;
 
-  assign rd_req_dt = issue_ok & hit_dt;
-  assign rd_req_pt = issue_ok & hit_pt;
-  assign rd_word   = beat_addr[15:3];
-  assign beat_take = issue_ok & (hit_none | rd_gnt);
+  assign rd_req_dt = issue_ok & pres_dt;
+  assign rd_req_pt = issue_ok & pres_pt;
+  assign rd_word   = pres_beat[12:0];
+  assign take      = issue_ok & (pres_none | rd_gnt);
 
   // RESPONSE PIPELINE
-  reg            dt_q1;
-  reg            pt_q1;
-  reg            last_q1;
+  // The TCM answers two cycles after the grant, one after the beat retires.
   reg            last_q2;
-  reg [ID_W-1:0] id_q1;
   reg [ID_W-1:0] id_q2;
-  reg [    17:3] word_q1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q1 <= 1'b0;
       valid_q2 <= 1'b0;
-      dt_q1    <= 1'b0;
-      pt_q1    <= 1'b0;
       rd_dt_q2 <= 1'b0;
       rd_pt_q2 <= 1'b0;
     end else begin
-      valid_q1 <= beat_take;
-      valid_q2 <= valid_q1;
-      dt_q1    <= beat_take & hit_dt;
-      pt_q1    <= beat_take & hit_pt;
-      rd_dt_q2 <= dt_q1;
-      rd_pt_q2 <= pt_q1;
+      valid_q2 <= ack;
+      rd_dt_q2 <= ack & acked_beat[BEAT_W-1];
+      rd_pt_q2 <= ack & acked_beat[BEAT_W-2];
     end
   end
 
   always @(posedge clk) begin
-    last_q1    <= beat_last;
-    last_q2    <= last_q1;
-    id_q1      <= beat_id;
-    id_q2      <= id_q1;
-    word_q1    <= beat_addr[17:3];
-    rd_word_q2 <= word_q1;
+    {last_q2, id_q2, rd_word_q2} <= acked_beat[BEAT_W-3:0];
   end
 
   // READ DATA FIFO
@@ -162,7 +178,7 @@ module ldsp_axi_rd #(
   assign {s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast} = fifo_head;
 
   // verilator lint_off UNUSEDSIGNAL
-  wire unused_rd = &{1'b0, fifo_full, beat_size, beat_addr[2:0]};
+  wire unused_rd = &{1'b0, fifo_full, beat_size, beat_addr[2:0], pres_beat[BEAT_W-3:13]};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -29,11 +29,11 @@ module ldsp_axi_wr #(
     output     [    15:3] wr_word,
     output     [    63:0] wr_wdata,
     output     [     7:0] wr_wstrb,
-    input                 wr_gnt,
+    input                 wr_gnt,         // the presented beat is granted
     // PORT RESPONSE
     input                 dt_dma_ue,
     input                 pt_dma_ue,
-    output reg            wr_dt_q1,
+    output                wr_dt_q1,
     output reg            wr_dt_q2,       // response now on the DTCM port is ours
     output reg [    17:3] wr_word_q2
 );
@@ -112,64 +112,92 @@ module ldsp_axi_wr #(
   // ADDRESS DECODE
   wire hit_dt = (beat_addr[31:16] == LDSP_AXI_DTCM_BASE[31:16]);
   wire hit_pt = (beat_addr[31:15] == LDSP_AXI_PTCM_BASE[31:15]);
-  wire hit_none = ~hit_dt & ~hit_pt;
+
+  // BEAT QUEUE
+  // Fields are {data TCM, program TCM, last, ID, word, strobes, data}.
+  localparam integer BEAT_W = 2 + 1 + ID_W + 15 + 8 + 64;
+  localparam integer WORD_LO = 72;
+
+  wire              queue_space;
+  wire              pres_valid;
+  wire [BEAT_W-1:0] pres_beat;
+  wire              take;
+  wire              ack;
+  wire [BEAT_W-1:0] acked_beat;
+
+  assign beat_take = beat_valid & ~wfifo_empty & queue_space;
+
+  wire [BEAT_W-1:0] new_beat = {
+    hit_dt, hit_pt, beat_last, beat_id, beat_addr[17:3], strb_head & lane_mask, data_head
+  };
+
+  ldsp_axi_beatq #(
+      .W(BEAT_W)
+  ) u_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .push_i (beat_take),
+      .data_i (new_beat),
+      .space_o(queue_space),
+      .valid_o(pres_valid),
+      .beat_o (pres_beat),
+      .take_i (take),
+      .ack_o  (ack),
+      .acked_o(acked_beat)
+  );
+
+  wire pres_dt = pres_beat[BEAT_W-1];
+  wire pres_pt = pres_beat[BEAT_W-2];
+  wire pres_last = pres_beat[BEAT_W-3];
+  wire pres_none = ~pres_dt & ~pres_pt;
+  wire acked_dt = acked_beat[BEAT_W-1];
+  wire acked_pt = acked_beat[BEAT_W-2];
+  wire acked_last = acked_beat[BEAT_W-3];
 
   // ISSUE
   // The last beat of a burst issues only when the response FIFO has room for its
-  // response and for every other last beat in flight.
-  reg valid_q1;
+  // response and for every other last beat in flight. A beat outside both TCMs
+  // needs no grant.
   reg valid_q2;
-  reg last_q1;
   reg last_q2;
   wire bfifo_empty;
   wire bfifo_full;
   wire [2:0] bfifo_count;
-  wire [3:0] b_occupancy = {1'b0, bfifo_count} + {3'd0, valid_q1 & last_q1}
+  wire [3:0] b_occupancy = {1'b0, bfifo_count} + {3'd0, ack & acked_last}
                          + {3'd0, valid_q2 & last_q2};
-  wire b_room = ~beat_last | (b_occupancy < BFIFO_DEPTH[3:0]);
-  wire issue_ok = beat_valid & ~wfifo_empty & b_room;
+  wire b_room = ~pres_last | (b_occupancy < BFIFO_DEPTH[3:0]);
+  wire issue_ok = pres_valid & b_room;
 
-  assign wr_req_dt = issue_ok & hit_dt & wr_room;
-  assign wr_req_pt = issue_ok & hit_pt;
-  assign wr_word   = beat_addr[15:3];
-  assign wr_wdata  = data_head;
-  assign wr_wstrb  = strb_head & lane_mask;
-  assign beat_take = issue_ok & (hit_none | wr_gnt);
+  assign wr_req_dt = issue_ok & pres_dt & wr_room;
+  assign wr_req_pt = issue_ok & pres_pt;
+  assign wr_word   = pres_beat[WORD_LO+:13];
+  assign wr_wdata  = pres_beat[63:0];
+  assign wr_wstrb  = pres_beat[71:64];
+  assign take      = issue_ok & (pres_none | wr_gnt);
+  assign wr_dt_q1  = ack & acked_dt;
 
   // RESPONSE PIPELINE
-  reg            pt_q1;
+  // The TCM answers two cycles after the grant, one after the beat retires.
   reg            wr_pt_q2;
-  reg [ID_W-1:0] id_q1;
   reg [ID_W-1:0] id_q2;
-  reg [    17:3] word_q1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q1 <= 1'b0;
       valid_q2 <= 1'b0;
-      wr_dt_q1 <= 1'b0;
       wr_dt_q2 <= 1'b0;
-      pt_q1    <= 1'b0;
       wr_pt_q2 <= 1'b0;
-      last_q1  <= 1'b0;
       last_q2  <= 1'b0;
     end else begin
-      valid_q1 <= beat_take;
-      valid_q2 <= valid_q1;
-      wr_dt_q1 <= beat_take & hit_dt;
-      wr_dt_q2 <= wr_dt_q1;
-      pt_q1    <= beat_take & hit_pt;
-      wr_pt_q2 <= pt_q1;
-      last_q1  <= beat_take & beat_last;
-      last_q2  <= last_q1;
+      valid_q2 <= ack;
+      wr_dt_q2 <= ack & acked_dt;
+      wr_pt_q2 <= ack & acked_pt;
+      last_q2  <= ack & acked_last;
     end
   end
 
   always @(posedge clk) begin
-    id_q1      <= beat_id;
-    id_q2      <= id_q1;
-    word_q1    <= beat_addr[17:3];
-    wr_word_q2 <= word_q1;
+    id_q2      <= acked_beat[WORD_LO+15+:ID_W];
+    wr_word_q2 <= acked_beat[WORD_LO+:15];
   end
 
   // BURST RESPONSE
@@ -210,7 +238,8 @@ module ldsp_axi_wr #(
   assign s_axi_bvalid = ~bfifo_empty;
 
   // verilator lint_off UNUSEDSIGNAL
-  wire unused_wr = &{1'b0, s_axi_wlast, bfifo_full, wfifo_count};
+  wire unused_wr = &{1'b0, s_axi_wlast, bfifo_full, wfifo_count, pres_beat[BEAT_W-4:WORD_LO+13],
+                     acked_beat[WORD_LO-1:0]};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule
