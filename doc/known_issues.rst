@@ -54,14 +54,6 @@ These fail and are listed in ``dv/tests/known_fail.list``:
   written byte and clean check bits, but no event is logged, because a
   read-modify-write of the drain or of a partial DMA write corrects a
   correctable word without reporting it.
-- ``formal_ldsp_ptcm_arb_upsets`` (``make formal``). With upsets the DMA wait
-  on a program TCM bank is not bounded by 16 cycles. The proof finds a DMA
-  read beat that waits behind two replays nine cycles apart, each keeping DMA
-  off the banks until its replay fetch, two repairs and two injections.
-  Without upsets the bound is proved. The data TCM has the rule that a beat
-  which has waited eight cycles ranks above injections and the internal
-  repair clients, and its proof with upsets passes to depth 22. The program
-  TCM arbiter does not have that rule yet.
 
 Weaknesses found
 ----------------

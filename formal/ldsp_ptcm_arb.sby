@@ -6,7 +6,7 @@ upsets
 [options]
 prove: mode prove
 upsets: mode bmc
-upsets: depth 22
+upsets: depth 32
 cover: mode cover
 cover: depth 12
 

@@ -114,8 +114,8 @@ module ldsp_ptcm_env (
 `endif
 
   // REPLAY FETCH
-  // Fetch marks a two-line read as the replay's only after a replay and until
-  // that read is granted.
+  // Fetch presents the replay's two-line read from the cycle after the replay
+  // until that read is granted, and marks no other read as the replay's.
   logic replay_open_q;
 
   always_ff @(posedge clk) begin
@@ -126,6 +126,7 @@ module ldsp_ptcm_env (
 
   always_comb begin
     if (started_q && fe_replay_f1) assume (replay_open_q && fe_req_f1 && fe_redirect_f1);
+    if (started_q && rst_n && replay_open_q && !cm_replay) assume (fe_replay_f1);
   end
 
   // LONGEST WAIT

@@ -16,6 +16,10 @@ module ldsp_ptcm_arb_prop (
     input logic [ 1:0] hold,
     input logic        axi_pt_req,
     input logic        pt_dma_gnt,
+    input logic        dma_due,    // waited AgeLimit cycles
+    input logic        dma_ready,  // grantable but for the bank state
+    input logic [ 1:0] dma_bank,
+    input logic        rp_pt_req,
     input logic [ 1:0] bank_read,
     input logic [ 1:0] bank_write,
     input logic [19:0] bank_row
@@ -80,6 +84,18 @@ module ldsp_ptcm_arb_prop (
   p_hold_writes_last :
   assert property (@(posedge clk) disable iff (!rst_n) (rmw_write & ~hold) == 2'b00);
 
+  // OVERDUE DMA
+  // An overdue beat keeps new injections and repair-client writes off both
+  // banks, and only a held write or the sequencer's repair can delay it.
+  p_due_keeps_banks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(dma_due && dma_ready) || (inj_gnt == 2'b00 && (rep_gnt == 2'b00 || rp_pt_req)));
+
+  p_due_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(dma_due && dma_ready && (dma_bank & hold) == 2'b00 && !(rp_pt_req && rep_gnt != 2'b00)) ||
+      pt_dma_gnt);
+
   // DMA WAIT BOUND
   p_dma_wait_bound :
   assert property (@(posedge clk) disable iff (!rst_n) dma_wait_q < 5'(WaitLimit));
@@ -103,6 +119,10 @@ bind ldsp_ptcm ldsp_ptcm_arb_prop u_ptcm_arb_prop (
     .hold          (hold),
     .axi_pt_req    (axi_pt_req),
     .pt_dma_gnt    (pt_dma_gnt),
+    .dma_due       (dma_due),
+    .dma_ready     (dma_ok),
+    .dma_bank      (dma_bank),
+    .rp_pt_req     (rp_pt_req),
     .bank_read     ({g_bank[1].read, g_bank[0].read}),
     .bank_write    ({g_bank[1].write, g_bank[0].write}),
     .bank_row      ({g_bank[1].row, g_bank[0].row})

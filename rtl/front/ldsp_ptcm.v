@@ -63,6 +63,7 @@ module ldsp_ptcm (
   localparam integer AddrW = 12;
   localparam integer QueueDepth = 3;
   localparam integer QueueCountW = 2;
+  localparam [3:0] AgeLimit = 4'd8;  // DMA wait before it outranks repair clients and injections
 
   // OPERATIONS IN THE RESPONSE PIPE
   localparam [2:0] OpDma = 3'd0;
@@ -74,8 +75,10 @@ module ldsp_ptcm (
 
   // DMA AGE
   // A beat that keeps losing climbs above sequential fetch and then above a
-  // plain redirect.
+  // plain redirect. After AgeLimit cycles of waiting it is overdue and ranks
+  // below only a held write, the replay's fetch and the sequencer's repair.
   reg [1:0] dma_lost_q;
+  reg [3:0] dma_age_q;
   wire dma_part = axi_pt_we && (axi_pt_wstrb != 8'hff);
   wire dma_read = !axi_pt_we || dma_part;
   wire dma_old = dma_lost_q[1];
@@ -86,6 +89,14 @@ module ldsp_ptcm (
     else if (pt_dma_gnt || !axi_pt_req) dma_lost_q <= 2'd0;
     else if (!dma_old) dma_lost_q <= dma_lost_q + 2'd1;
   end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) dma_age_q <= 4'd0;
+    else if (pt_dma_gnt || !axi_pt_req) dma_age_q <= 4'd0;
+    else if (dma_age_q != AgeLimit) dma_age_q <= dma_age_q + 4'd1;
+  end
+
+  wire       dma_due = axi_pt_req && (dma_age_q == AgeLimit);
 
   // REDIRECT AGE
   // A two-line read that has been refused three times ranks above every DMA
@@ -186,9 +197,10 @@ module ldsp_ptcm (
   wire [CodeW-1:0] s2_write_code = s2_inject ? (s2_code_q ^ s2_data_q) : {merge_check, merge_data};
 
   // REPAIR CLIENTS
-  // Correctable words found by DMA reads and scrub reads queue here. A queue
-  // takes no new read of its own client while it holds an entry, so the two
-  // reads still in the pipe always fit.
+  // Correctable words found by DMA reads and scrub reads queue here. A DMA
+  // read is granted only while the rewrite queue has room for its finding and
+  // for those of the DMA reads still in the pipe. The scrubber waits for an
+  // empty fix queue, so its two reads in the pipe always fit.
   wire s2_dma_read = s2_v_q && (s2_op_q == OpDma);
   wire s2_scrub = s2_v_q && (s2_op_q == OpScrub);
   wire rewrite_empty;
@@ -197,10 +209,10 @@ module ldsp_ptcm (
   wire [AddrW-1:0] fix_addr;
   wire rewrite_pop;
   wire fix_pop;
+  wire [QueueCountW-1:0] rewrite_count;
   /* verilator lint_off UNUSEDSIGNAL */
   wire rewrite_full;
   wire fix_full;
-  wire [QueueCountW-1:0] rewrite_count;
   wire [QueueCountW-1:0] fix_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -234,30 +246,45 @@ module ldsp_ptcm (
       .count_o(fix_count)
   );
 
+  wire s1_dma_read = s1_v_q && (s1_op_q == OpDma);
+  wire [QueueCountW:0] rewrite_due = {1'b0, rewrite_count} + {2'd0, s1_dma_read} +
+      {2'd0, s2_dma_read};
+  wire rewrite_room = (rewrite_due < QueueDepth[QueueCountW:0]);
+
   wire rep_req = rp_pt_req || !rewrite_empty || !fix_empty;
   wire [AddrW-1:0] rep_addr = rp_pt_req ? rp_pt_addr : (!rewrite_empty ? rewrite_addr : fix_addr);
 
   // BANK ARBITRATION
-  // Order per bank: held read-modify-write, replay redirect, repair,
-  // injection, redirect refused three times, DMA lost twice, redirect, DMA
-  // lost once, sequential fetch, DMA, scrub. A two-line read needs both
-  // banks and keeps DMA ranked below it off both while it waits. Only one
-  // operation other than fetch is granted per cycle. From cm_replay until
-  // the replay's lines are read, only that read and a held write use the
-  // banks, so the replay never waits behind a new read-modify-write.
+  // Order per bank: held read-modify-write, replay redirect, the repair
+  // sequencer's repair, overdue DMA, the repair clients of DMA rewrites and
+  // scrub fixes, injection, redirect refused three times, DMA lost twice,
+  // redirect, DMA lost once, sequential fetch, DMA, scrub. A two-line read
+  // needs both banks and keeps DMA ranked below it off both while it waits.
+  // Only one operation other than fetch is granted per cycle. From cm_replay
+  // until the replay's lines are read, only that read and a held write use
+  // the banks, so the replay never waits behind a new read-modify-write.
   wire replay_block = cm_replay || replay_req;
   wire [1:0] rep_hit = {2{rep_req && !replay_block}} & {rep_addr[1], !rep_addr[1]};
   wire [1:0] inj_hit = {2{ij_pt_req && !replay_block}} & {ij_pt_addr[1], !ij_pt_addr[1]};
-  wire dma_ok = axi_pt_req && !replay_block && (axi_pt_we || rewrite_empty);
-  wire [1:0] dma_hit = {2{dma_ok}} & {axi_pt_addr[1], !axi_pt_addr[1]};
+  wire dma_ok = axi_pt_req && !replay_block && (axi_pt_we || rewrite_room);
+  wire [1:0] dma_bank = {axi_pt_addr[1], !axi_pt_addr[1]};
+  wire [1:0] dma_hit = {2{dma_ok}} & dma_bank;
   wire [1:0] seq_hit = {2{fe_req_f1 && !fe_redirect_f1}} & {fe_line_f1[0], !fe_line_f1[0]};
   wire scr_ok = scr_pt_req && !replay_block && fix_empty && !axi_pt_req && !fe_req_f1;
   wire [1:0] scr_hit = {2{scr_ok}} & {scr_pt_addr[1], !scr_pt_addr[1]};
 
-  wire [1:0] rep_gnt = rep_hit & ~hold;
-  wire [1:0] inj_gnt = inj_hit & ~hold & ~rep_hit & {2{rep_gnt == 2'b00}};
-  wire slow_busy = (rep_gnt | inj_gnt) != 2'b00;
-  wire [1:0] dma_free = dma_hit & ~hold & ~rep_hit & ~inj_hit & {2{!slow_busy}};
+  // An overdue beat keeps both banks from new injections and repair-client
+  // writes, because one on the other bank would delay the replay fetch that
+  // ranks above the beat. An overdue read that waits for room in the rewrite
+  // queue lets the rewrites through, since it needs one of them done first.
+  wire due_keep = dma_due && (dma_ok || replay_block);
+  wire [1:0] due_hit = {2{dma_due}} & dma_hit;
+  wire port_gnt = rp_pt_req && ((rep_hit & ~hold) != 2'b00);
+  wire [1:0] due_gnt = due_hit & ~hold & {2{!port_gnt}};
+  wire [1:0] rep_gnt = rep_hit & ~hold & {2{rp_pt_req || !due_keep}};
+  wire [1:0] inj_gnt = inj_hit & ~hold & ~rep_hit & {2{rep_gnt == 2'b00 && !dma_due}};
+  wire slow_busy = (rep_gnt | inj_gnt | due_gnt) != 2'b00;
+  wire [1:0] dma_free = dma_hit & ~hold & ~rep_hit & ~inj_hit & {2{!slow_busy && !dma_due}};
 
   // A read-modify-write needs its bank only to read and to write. Fetch may
   // read the bank in the cycle between, since a read cannot land between the
@@ -265,7 +292,7 @@ module ldsp_ptcm (
   wire [1:0] write_hold = {2{s2_holds}} & {s2_addr_q[1], !s2_addr_q[1]};
 
   // Claims by the ranks above each fetch class
-  wire [1:0] top_claim = write_hold | rep_gnt | inj_gnt;
+  wire [1:0] top_claim = write_hold | rep_gnt | inj_gnt | due_gnt;
   wire [1:0] old_claim = top_claim | (dma_free & {2{dma_old}});
   wire [1:0] aged_claim = old_claim | (dma_free & {2{dma_aged}});
 
@@ -274,8 +301,8 @@ module ldsp_ptcm (
   wire plain_gnt = plain_req && (old_claim == 2'b00);
   wire pair_gnt = replay_gnt || aged_gnt || plain_gnt;
 
-  wire [1:0] dma_gnt = dma_free & ({2{dma_old && !aged_req}} |
-      ({2{!pair_req}} & ({2{dma_aged}} | ~seq_hit)));
+  wire [1:0] dma_gnt = due_gnt | (dma_free & ({2{dma_old && !aged_req}} |
+      ({2{!pair_req}} & ({2{dma_aged}} | ~seq_hit))));
   wire [1:0] seq_gnt = seq_hit & ~aged_claim;
   wire [1:0] scr_gnt = scr_hit & ~hold & ~rep_hit & ~inj_hit & {2{!slow_busy}};
 
@@ -314,6 +341,8 @@ module ldsp_ptcm (
 
       always @(*) begin
         if (rmw_write[bank]) other_row = s2_addr_q[AddrW-1:2];
+        else if (rep_hit[bank] && rp_pt_req) other_row = rep_addr[AddrW-1:2];
+        else if (due_hit[bank]) other_row = axi_pt_addr[AddrW-1:2];
         else if (rep_hit[bank]) other_row = rep_addr[AddrW-1:2];
         else if (inj_hit[bank]) other_row = ij_pt_addr[AddrW-1:2];
         else if (dma_hit[bank]) other_row = axi_pt_addr[AddrW-1:2];
