@@ -2,17 +2,20 @@
 -- arbiter, one clock per "cycle" rule. A word holds two halves (a partial
 -- write replaces one) with an abstract code state. It leaves out more than
 -- one store-buffer entry and more than two upsets per run, and promotes a
--- drain after 2 cycles against 8 in the design, so its wait bounds hold for
--- those sizes only.
+-- drain and makes a program TCM beat overdue after 2 cycles against 8 in the
+-- design, so its wait bounds hold for those sizes only.
 
 const
   MAX_UPSETS : 2;
   PROMOTE_AGE : 2;
   DMA_WAIT_MAX : 4;        -- data TCM beat, cycles waiting for the bank
   PDMA_WAIT_MAX : 4;       -- program TCM beat, outside a replay
+  PDMA_AGE : 2;            -- program TCM beat overdue after this wait
+  PDMA_SPAN_MAX : 5;       -- program TCM beat, replays included
   DRAIN_WAIT_MAX : 9;
   CORE_WAIT_MAX : 9;
   REPAIR_WAIT_MAX : 2;
+  REWRITE_WAIT_MAX : 4;    -- program TCM repair asked for by a DMA read
   REPLAY_FETCH_WAIT_MAX : 1;
 
   -- Earlier rules, kept so that the checks can be shown to catch them.
@@ -20,6 +23,7 @@ const
   OLD_REPAIR_KEPT_DATA : false;
   OLD_RMW_NO_POISON : false;
   OLD_REPAIR_BEFORE_REPLAY : false;
+  OLD_PDMA_NO_AGE : false;
 
   INITIAL_VALUE : 0;
   STORE_VALUE : 1;
@@ -69,6 +73,8 @@ type
     side : side_t;
     lost : 0..2;
     wait : 0..PDMA_WAIT_MAX;
+    age : 0..PDMA_AGE;
+    span : 0..PDMA_SPAN_MAX;
   end;
 
   scrub_t : enum { S_IDLE, S_REQ, S_HELD, S_WRITE_REQ };
@@ -77,7 +83,7 @@ type
     st : enum { R_IDLE, R_PENDING, R_AFTER_FETCH, R_REQ, R_HELD };
     for_fetch : boolean;   -- starts after the replay fetch is granted
     kept : word_t;         -- corrected data from the detecting read
-    wait : 0..REPAIR_WAIT_MAX;
+    wait : 0..REWRITE_WAIT_MAX;
   end;
 
   fetch_t : record
@@ -232,6 +238,8 @@ procedure grant_dma();
 begin
   undefine dma.lost;
   undefine dma.wait;
+  undefine dma.age;
+  undefine dma.span;
   switch dma.op
   case D_READ:
     send(dma_rsp);
@@ -313,6 +321,11 @@ begin
       assert dma.wait < PDMA_WAIT_MAX "program TCM DMA beat waited too long";
     end;
     if kind = DATA_WORD | !replay_active then dma.wait := dma.wait + 1; end;
+    if kind = PROGRAM_WORD then
+      assert dma.span < PDMA_SPAN_MAX "program TCM DMA beat waited too long across a replay";
+      dma.span := dma.span + 1;
+      if dma.age < PDMA_AGE then dma.age := dma.age + 1; end;
+    end;
   end;
   if store.st = SB_COMMITTED then
     assert store.wait < DRAIN_WAIT_MAX "store drain waited too long";
@@ -324,7 +337,11 @@ begin
     core.wait := core.wait + 1;
   end;
   if repair.st = R_REQ then
-    assert repair.wait < REPAIR_WAIT_MAX "repair waited too long";
+    if kind = PROGRAM_WORD & !repair.for_fetch then
+      assert repair.wait < REWRITE_WAIT_MAX "program TCM rewrite waited too long";
+    else
+      assert repair.wait < REPAIR_WAIT_MAX "repair waited too long";
+    end;
     repair.wait := repair.wait + 1;
   end;
   if fetch.st = F_REQ & fetch.replay then
@@ -383,6 +400,11 @@ begin
     if repair.st = R_AFTER_FETCH then
       repair.st := R_REQ;
     end;
+  elsif repair.st = R_REQ & (repair.for_fetch | OLD_PDMA_NO_AGE) then
+    grant_repair();
+  elsif !OLD_PDMA_NO_AGE & dma.st = D_REQ & dma.age = PDMA_AGE & !replay_active then
+    -- An overdue beat ranks above the rewrite that a DMA read asked for.
+    grant_dma();
   elsif repair.st = R_REQ then
     grant_repair();
   elsif dma.st = D_REQ & dma.lost = 2 & !replay_active then
@@ -479,6 +501,8 @@ ruleset side : side_t do
     dma.op := D_READ;
     dma.lost := 0;
     dma.wait := 0;
+    dma.age := 0;
+    dma.span := 0;
   end;
 
   rule "dma full write beat"
@@ -489,6 +513,8 @@ ruleset side : side_t do
     dma.op := D_FULL;
     dma.lost := 0;
     dma.wait := 0;
+    dma.age := 0;
+    dma.span := 0;
   end;
 
   rule "dma partial write beat"
@@ -500,6 +526,8 @@ ruleset side : side_t do
     dma.side := side;
     dma.lost := 0;
     dma.wait := 0;
+    dma.age := 0;
+    dma.span := 0;
   end;
 end;
 
@@ -520,6 +548,8 @@ begin
   undefine dma.op;
   undefine dma.lost;
   undefine dma.wait;
+  undefine dma.age;
+  undefine dma.span;
   clear_response(dma_rsp);
 end;
 
