@@ -529,7 +529,13 @@ channels are independent, and there is no ordering between them.
 
 Every DMA beat must wait for its bank no more than 16 cycles, and the port
 must sustain at least a quarter of 512 MB/s (128 MB/s) under continuous
-unaligned vector traffic from the core.
+unaligned vector traffic from the core. A beat's wait counts the cycles in
+which it is presented to its TCM and refused, from its first presentation to
+its grant. Each channel presents one beat at a time, in burst order, and a
+refused beat stays presented unchanged. With no competing requester a channel
+moves one beat per cycle, and a beat is presented two cycles after its
+address handshake (its write data permitting). Read data reaches the R
+channel three cycles after the beat's grant.
 
 The poison rule
 ~~~~~~~~~~~~~~~
@@ -617,16 +623,18 @@ at the ports follow.
        still execute as first fetched, also when it replays.
    * - A DMA beat and a fetch on one program TCM bank
      - A read-modify-write holding the bank goes first, then a replay's
-       redirect fetch, then a repair, an injection, a redirect fetch that has
-       waited three cycles, a DMA beat that lost twice, a redirect fetch, a
-       DMA beat that lost once, a sequential fetch, a fresh DMA beat and the
-       scrubber. A read-modify-write needs the bank only for its read and
+       redirect fetch, the repair of a replayed word, a DMA beat that has
+       waited eight cycles, the rewrite of a word that a DMA read found
+       correctable, the scrubber's fix, an injection, a redirect fetch that
+       has waited three cycles, a DMA beat that lost twice, a redirect fetch,
+       a DMA beat that lost once, a sequential fetch, a fresh DMA beat and
+       the scrubber. A read-modify-write needs the bank only for its read and
        its write, and fetch may read the bank in the cycle between them.
        While a replay refetches, DMA waits for the replayed bundle's lines.
-       A stream of partial DMA writes delays a redirect fetch by at most
-       three cycles (the writes of the two beats granted just before it, then
-       the grant of the next beat), because only a beat that has lost twice
-       can take a bank from a waiting redirect.
+       Without upsets a stream of partial DMA writes delays a redirect fetch
+       by at most three cycles (the writes of the two beats granted just
+       before it, then the grant of the next beat), because only a beat that
+       has lost twice can take a bank from a waiting redirect.
    * - An injection and any other access on its target word
      - The injection reads the stored code word, flips the masked bits and
        writes it back while holding the bank (TCMs), or flips the bits after

@@ -262,8 +262,11 @@ Each program TCM bank (even and odd lines) grants:
 
 #. a read-modify-write already holding the bank,
 #. the redirect fetch of a replay,
-#. a repair sequence, which starts only after the replay's redirect fetch has
-   been granted,
+#. a repair from the repair sequencer, which starts only after the replay's
+   redirect fetch has been granted,
+#. a DMA beat that has waited eight cycles (an overdue beat),
+#. a repair for the rewrite of a word that a DMA read found correctable, then
+   the scrubber's fix,
 #. an injection,
 #. a redirect fetch that has been refused three times,
 #. a DMA beat that lost twice,
@@ -284,12 +287,13 @@ A read-modify-write (a partial DMA write, a repair or an injection) reads its
 bank, leaves it idle for a cycle and writes it two cycles after the grant.
 Fetch may read the bank in the idle cycle, because a read cannot land between
 the read and the write. Every other requester waits for the write. While a
-redirect waits, a DMA beat is granted only when it has lost twice, and the
-port presents one beat at a time. A stream of partial DMA writes therefore
-refuses a redirect for at most three cycles: the writes of the two beats
-granted just before it, then the grant of the next beat. A redirect that
-has been refused three times ranks above every DMA beat, so from then on it
-waits only for held writes, repairs and injections.
+redirect waits, a DMA beat is granted only when it has lost twice or is
+overdue, and the port presents one beat at a time. A stream of partial DMA
+writes therefore refuses a redirect for at most three cycles: the writes of
+the two beats granted just before it, then the grant of the next beat. A
+redirect that has been refused three times ranks above every DMA beat that is
+not overdue, so from then on it waits only for held writes, repairs,
+injections and an overdue beat.
 
 All requesters other than fetch share one response pipe, so only one of them
 is granted per cycle. The pipe returns DMA and scrub read data two cycles
@@ -297,8 +301,32 @@ after the grant, and it writes a read-modify-write from its second stage. The
 repair has three clients, served in this order: the ``rp_pt`` port of the
 repair sequencer, the rewrite of a correctable word found by a DMA read, and
 the scrubber's fix. The last two queue word addresses in three-entry FIFOs.
-A DMA read and a scrub read are not granted while their own FIFO holds an
-entry, so the two reads still in the pipe always find room.
+A DMA read is granted only while the rewrite FIFO has room for a finding of
+its own and of every DMA read still in the pipe. A scrub read is not granted
+while the fix FIFO holds an entry. Neither FIFO ever drops a finding.
+
+A DMA beat that has waited eight cycles is overdue. It keeps both banks free
+of new injections and rewrite or fix repairs while it waits, because one on
+the other bank would still delay the replay fetch that ranks above the beat.
+Its own read-modify-write, when it is a partial write, starts at its grant as
+usual. An overdue read that waits for room in the rewrite FIFO reserves
+nothing, so the rewrites it needs go first. From the eighth cycle the beat
+waits at most for the write of a read-modify-write granted before it was
+overdue (two cycles), one replay (its ``cm_replay`` cycle and a replay fetch
+behind a held write, two cycles) and one sequencer repair on its bank (three
+cycles). This counts one replay, one sequencer repair and one injection in
+any eight cycles, which is what the arbiter proof with upsets assumes, and
+gives a wait of at most 15 cycles. The proof (``make formal``) checks that no
+beat is refused 16 times, and the README gives the longest wait seen at the
+port in the top-level tests.
+
+The AXI slave keeps up to two beats per channel in a queue and presents the
+oldest to its TCM port. A refused beat stays on the port unchanged until its
+grant, and while one channel's beat waits the other channel does not take the
+port. The grant reaches the slave only through a flop, and the beat behind
+the granted one is presented in the cycle after the grant, so no path runs
+from either TCM arbiter into the burst counters and a channel still moves one
+beat per cycle.
 
 Fetch and loop counts
 ---------------------
@@ -583,8 +611,8 @@ run with two threads and found no error.
      - every read returns the last written value or an error, no write is
        lost, no repair writes stale data, poison is always signalled, wait
        bounds per requester, no unexpected message, no deadlock
-     - 876,617
-     - 5 s
+     - 887,013
+     - 6 s
    * - ``ldsp_pipeline.m``
      - commit in program order, operands and accumulator bases equal the
        committed values, aligner and R agree on every loop-back, fetch
@@ -598,8 +626,9 @@ every requester of its arbiter: core load, the check read of a sub-word
 store, store drain of a full word and by read-modify-write, DMA read and full
 and partial DMA write, scrubber, repair, fetch and replay fetch, with up to
 two single-bit upsets at any time. It leaves out more than one store-buffer
-entry, and it promotes a drain after 2 cycles instead of 8. With those sizes
-the longest waits for the bank are:
+entry and injections, and it promotes a drain and makes a program TCM beat
+overdue after 2 cycles instead of 8. With those sizes the longest waits for
+the bank are:
 
 .. list-table::
    :header-rows: 1
@@ -611,8 +640,12 @@ the longest waits for the bank are:
      - 4
    * - DMA beat, program TCM, outside a replay
      - 4
+   * - DMA beat, program TCM, replays included
+     - 4
    * - Repair
      - 2
+   * - Rewrite of a word found by a DMA read, program TCM
+     - 3
    * - Redirect fetch of a replay
      - 1
    * - Core access in E1
@@ -654,6 +687,12 @@ constants, and every one of them gives a counterexample:
 * No PC check at C: an upset in the aligner count commits a wrong bundle.
 * Replay hold ending only at commit: a replayed bundle that traps keeps the
   hold through the trap handler.
+
+The program TCM rule before the overdue DMA rank (every repair above every
+DMA beat) is kept behind a constant too, but at the model's size it gives no
+longer DMA wait, because the model has no injection and at most two upsets.
+The arbiter proof with upsets finds that rule's counterexample, a beat
+refused for 16 cycles behind two replays, their repairs and two injections.
 
 Building the models settled these points:
 

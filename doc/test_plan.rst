@@ -181,6 +181,18 @@ Top-level directed tests
      - a stream of partial DMA writes to one program TCM bank while a loop
        takes a branch every iteration. No redirect waits more than three
        cycles beyond the branch cost
+   * - ``ptdma_replay_storm``
+     - both AXI channels stream to the program TCM, with partial writes,
+       while injections into a loop body keep its fetch replaying and its
+       words repaired. Every beat's wait at the port is measured against 16
+       cycles, and the log and AXI data are checked
+   * - ``ptdma_redirects``
+     - back-to-back read and write bursts to the program TCM while a loop
+       takes a branch every third bundle, with the port waits, the program
+       words and the commit trace checked
+   * - ``ptdma_throughput``
+     - read and write throughput to each TCM alone under the vector traffic
+       of ``dma_wait``, each against 128 MB/s, with the port waits
    * - ``weak_drain_poison``
      - two drains in a row that each find two poisoned edge words log and
        count four events
@@ -375,7 +387,14 @@ specification's limit.
   cycles, and the sustained rate against 128 MB/s (``dma_wait``, and at
   unit level ``dv/unit/lsu`` and ``dv/unit/axi``), again with the scrubber
   at INTERVAL 0 (``dma_wait_scrub``) and with injections and replays
-  (``dma_wait_inject``).
+  (``dma_wait_inject``). These count the wait at the AXI handshakes beyond
+  the idle latency.
+* The wait of every DMA beat at its TCM port against 16 cycles, and the
+  read and write rate to each TCM against 128 MB/s (``ptdma_throughput``,
+  lines ``dma_throughput_<tcm>_<direction>_mbps`` and
+  ``dma_port_wait_<tcm>_<direction>``), and the program TCM port wait under
+  a replay storm (``ptdma_replay_storm``, line ``ptdma_storm_max_wait``) and
+  under redirects (``ptdma_redirects``, line ``ptdma_redirect_max_wait``).
 * Scrubber pass time, idle against (INTERVAL + 1) cycles per word, and under
   core and DMA traffic as a figure only (``scrub_pass_time``, lines
   ``SCRUB_PASS_CYCLES``).
@@ -893,10 +912,13 @@ SRAM macro outputs, and covers that show each bound is reached.
      - at most one user per line bank and cycle, each bank busy exactly for
        its grants, a two-line read gets both banks at its two rows and
        nothing else runs, a held bank serves only a fetch between its read
-       and write, and no DMA beat waits 16 cycles
-     - ``ldsp_ptcm`` alone, with the same rules. A replay fetch comes only
-       after ``cm_replay`` and until it is granted, and in the ``upsets``
-       task replays come at least 8 cycles apart.
+       and write, no DMA beat waits 16 cycles, and an overdue beat keeps
+       injections and repair-client writes off both banks and is granted
+       once its bank is free and no replay or sequencer repair goes first
+     - ``ldsp_ptcm`` alone, with the same rules. A replay fetch is presented
+       from the cycle after ``cm_replay`` until it is granted, as the fetch
+       unit does, and in the ``upsets`` task replays come at least 8 cycles
+       apart.
    * - Commit atomicity (``ldsp_commit_prop``)
      - no scalar, vector, accumulator, store or control register write
        without ``cm_commit_c`` (trap entry and a start from halt write only

@@ -138,8 +138,8 @@ with it. Targets are the specification's.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | MAC slot busy, 32-tap complex FIR over 512 samples, steady state | at least 85 % | 100.0 % (`kernel_fir`) | `make test` |
-| Longest DMA beat wait under continuous unaligned vector traffic | at most 16 cycles | 5 cycles (`dma_wait`) | `make test` |
-| DMA throughput under the same traffic | at least 128 MB/s | 350.5 MB/s (`dma_wait`) | `make test` |
+| Longest DMA beat wait under continuous unaligned vector traffic | at most 16 cycles | 6 cycles at the AXI handshakes (`dma_wait`), 3 cycles at the data TCM port and 2 at the program TCM port (`ptdma_throughput`), 10 at the program TCM port in a replay storm (`ptdma_replay_storm`) | `make test` |
+| DMA throughput under the same traffic | at least 128 MB/s | 350.5 MB/s (`dma_wait`), per TCM and direction 349.5 to 443.3 MB/s (`ptdma_throughput`) | `make test` |
 | Taken-branch penalty at every target offset | 2 cycles | 2 cycles (`scalar_branch_penalty`) | `make test` |
 | Added cost of one correctable error | at most 12 cycles | 8 cycles on every kind of read, 9 under partial DMA writes to the program TCM (`replay_*`) | `make test` |
 | Upset campaign, 10,000 single-bit upsets | 99.5 % corrected and logged, the rest trapped | 594 proportional runs: 584 corrected, logged and identical, 10 overwritten before any read, none trapped, silent or hung. Not yet 10,000 runs, and not rerun on the final merge | `make campaign` |
@@ -150,10 +150,10 @@ with it. Targets are the specification's.
 | RTL branches hit under `rtl/` | at least 90 % | 95.7 % of 4,137 | `make coverage` |
 | Test-plan cover-point bins hit | every cover point reported | 460 of 505 | `make coverage` |
 | Data TCM arbiter: one grant per bank, whole core and drain grants, held bank kept, DMA wait below 16 cycles | proved | unbounded proof without upsets (longest wait reached 3 cycles), bounded proof to depth 22 with repairs, injections and correctable reads | `make formal` |
-| Program TCM arbiter: the same for both line banks | proved | unbounded proof without upsets (longest wait reached 2 cycles), counterexample with upsets | `make formal` |
+| Program TCM arbiter: the same for both line banks, and an overdue DMA beat served ahead of repair clients and injections | proved | unbounded proof without upsets (longest wait reached 2 cycles), bounded proof to depth 32 with replays, repairs, injections and correctable reads | `make formal` |
 | Commit atomicity | proved | unbounded proof | `make formal` |
 | Replay progress: commit or trap within 18 cycles besides E1 holds, two replays at most | proved | unbounded proof, given the pipeline's 9-cycle return | `make formal` |
-| Murphi, bank-word protocol | no error within five minutes | 876,617 states, no error, under 10 s | `make model` |
+| Murphi, bank-word protocol | no error within five minutes | 887,013 states, no error, under 10 s | `make model` |
 | Murphi, pipeline | no error within five minutes | 5,364,084 states, no error, about 110 s | `make model` |
 | Standard cells after synthesis (SRAM macros excluded) | none set | 266,380 cells, 4.24 mm2 | `make synth` |
 | Setup slack at the slow corner, 64 MHz, after global placement | not negative | -38.29 ns, TNS -251,079 ns | `make pnr-place-timing` |
