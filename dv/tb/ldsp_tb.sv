@@ -439,6 +439,7 @@ module ldsp_tb;
   `include "ldsp_tests_scrub.svh"
   `include "ldsp_tests_campaign.svh"
   `include "ldsp_tests_e1time.svh"
+  `include "ldsp_tests_ptdma.svh"
 
   function automatic void prepare_memories(int seed);
     void'($urandom(seed));
@@ -465,6 +466,7 @@ module ldsp_tb;
     if (!known) scrub_test(name, known);
     if (!known) campaign_test(name, known);
     if (!known) e1time_test(name, known);
+    if (!known) ptdma_test(name, known);
     if (!known) fail($sformatf("unknown test %s", name));
   endtask
 
