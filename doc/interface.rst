@@ -372,9 +372,10 @@ When several events arrive in one cycle, all of them count in ERRCNT,
 OVERFLOW is set, and ELOG keeps the highest-ranked one: a precise trap first,
 then an uncorrectable event, and among equals the first of commit,
 control-register check, AXI, data TCM drain, program TCM write, store buffer,
-scrubber and fatal halt. The committed PC and control registers report at
-most two failing words in one cycle. A third one is reported in a later
-cycle, unless a commit overwrites it first.
+scrubber and fatal halt. Every failing word of the committed PC and control
+registers counts in the cycle it is found, and every correctable one is
+corrected in that cycle. Among them ELOG keeps the lowest uncorrectable word,
+or else the lowest correctable one.
 An event that causes a precise ECC trap also writes the trap record (TREC).
 TREC is written only when its VALID bit is clear. A trap while it is set only
 sets TREC OVERFLOW, so the first trap's record is kept until software clears

@@ -70,9 +70,6 @@ Weaknesses found
   because the write side of the AXI slave has one error slot. Both words are
   poisoned. A read beat reports both words. Found by reading the DMA response
   path.
-- Of the committed control words, two failing words are reported and
-  corrected per cycle. A third waits a cycle, and if a commit overwrites it
-  in that cycle its upset is never counted. Found by reading the design.
 - The fetch unit keeps one corrected program word. If a younger bundle finds
   another correctable word before the older bundle replays, the older one
   replays twice, which the replay limit still allows.

@@ -490,9 +490,10 @@ between adds eight cycles, and it needs a new upset.
 
 The committed control words report up to two failing words per cycle to error
 control, the lowest uncorrectable one first and then the lowest remaining
-one, and only those two are corrected in place. A third failing word waits a
-cycle and is still read corrected, so every upset counts once in ERRCNT
-unless a commit overwrites the waiting word first.
+one, with their syndromes. Any further failing words are only counted
+(``cm_rev_more``), because a slot word always ranks above them in ELOG. Every
+correctable word is corrected in place in the cycle it is found, so a commit
+write in the next cycle cannot hide an upset from ERRCNT.
 
 Injection uses the same bank paths. A TCM injection is a read-modify-write
 that writes the raw word with the masked bits flipped, at the rank below the

@@ -15,7 +15,7 @@ cover: smtbmc
 read_slang -D FORMAL --top ldsp_commit ldsp_ctrl_regs.v ldsp_secded_enc.v ldsp_secded_dec.v ldsp_commit.v ldsp_replay_prop.sv ldsp_replay_env.sv
 cutpoint ldsp_commit/w:*e1_hold
 prep -top ldsp_commit
-cutpoint w:cr_rdata w:cr_ue w:cr_err_valid w:cr_err_ue w:cr_err_syn
+cutpoint w:cr_rdata w:cr_ue w:cr_err_valid w:cr_err_ue w:cr_err_syn w:cr_more_ce w:cr_more_ue
 opt_clean
 techmap
 opt -fast

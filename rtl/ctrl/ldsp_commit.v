@@ -150,6 +150,7 @@ module ldsp_commit (
     output wire [ 1:0] cm_rev_valid,  // control-state upsets, array CTRL, two slots
     output wire [ 1:0] cm_rev_ue,
     output wire [15:0] cm_rev_syn,
+    output wire [ 4:0] cm_rev_more,   // failing control words past the two slots
     output wire        cm_fatal_ev,
 
     // REPLAY
@@ -245,6 +246,8 @@ module ldsp_commit (
   wire [            1:0] cr_err_valid;
   wire [            1:0] cr_err_ue;
   wire [           13:0] cr_err_syn;
+  wire [            4:0] cr_more_ce;
+  wire [            4:0] cr_more_ue;
 
   ldsp_ctrl_regs #(
       .N       (NWords),
@@ -262,7 +265,9 @@ module ldsp_commit (
       .cr_ue       (cr_ue),
       .cr_err_valid(cr_err_valid),
       .cr_err_ue   (cr_err_ue),
-      .cr_err_syn  (cr_err_syn)
+      .cr_err_syn  (cr_err_syn),
+      .cr_more_ce  (cr_more_ce),
+      .cr_more_ue  (cr_more_ue)
   );
 
   wire [XLen-1:0] status = cr_rdata[LDSP_CR_STATUS*XLen+:XLen];
@@ -676,6 +681,7 @@ module ldsp_commit (
   assign cm_rev_valid = cr_err_valid & (~cr_err_ue | {2{ctrl_fatal}});
   assign cm_rev_ue = cr_err_ue;
   assign cm_rev_syn = {1'b0, cr_err_syn[13:7], 1'b0, cr_err_syn[6:0]};
+  assign cm_rev_more = cr_more_ce + (ctrl_fatal ? cr_more_ue : 5'd0);
   assign cm_fatal_ev = enter_fatal;
 
   // COMMIT TRACE

@@ -19,11 +19,13 @@ module ldsp_ctrl_regs #(
     // READ, CORRECTED
     output wire [N*32-1:0] cr_rdata,
 
-    // UPSETS, two report slots
+    // UPSETS, two report slots and counts of the rest
     output wire        cr_ue,
     output wire [ 1:0] cr_err_valid,
     output wire [ 1:0] cr_err_ue,
-    output reg  [13:0] cr_err_syn
+    output reg  [13:0] cr_err_syn,
+    output reg  [ 4:0] cr_more_ce,
+    output reg  [ 4:0] cr_more_ue
 );
 
   localparam integer K = 32;
@@ -54,15 +56,17 @@ module ldsp_ctrl_regs #(
   wire [N*R-1:0] next_check;
 
   // REPORTED WORDS
-  // Two failing words are reported and corrected per cycle, the lowest
-  // uncorrectable one first, then the lowest of the rest. A third waits a
-  // cycle in place, still read corrected, so that each upset counts once.
+  // Two failing words are reported per cycle, the lowest uncorrectable one
+  // first, then the lowest of the rest, and the others are only counted.
+  // Every correctable word is corrected in the cycle it is found, so a commit
+  // write in the next cycle cannot hide an upset.
   wire [  N-1:0] failing = word_ce | word_ue;
   wire [  N-1:0] first_pick = (|word_ue) ? word_ue : word_ce;
   wire [  N-1:0] first = first_pick & ~(first_pick -{{(N - 1) {1'b0}}, 1'b1});
   wire [  N-1:0] rest = failing & ~first;
   wire [  N-1:0] second = rest & ~(rest -{{(N - 1) {1'b0}}, 1'b1});
-  wire [  N-1:0] fix = (first | second) & word_ce;
+  wire [  N-1:0] unreported = rest & ~second;
+  wire [  N-1:0] fix = word_ce;
 
   genvar w;
   generate
@@ -129,6 +133,18 @@ module ldsp_ctrl_regs #(
       for (i = 0; i < N; i = i + 1) begin
         cr_err_syn[slot*R+:R] = cr_err_syn[slot*R+:R] | ({R{slot_word[slot*N+i]}} & word_syn[i*R+:R]);
       end
+    end
+  end
+
+  // UNREPORTED WORDS
+  integer word;
+
+  always @(*) begin
+    cr_more_ce = 5'd0;
+    cr_more_ue = 5'd0;
+    for (word = 0; word < N; word = word + 1) begin
+      cr_more_ce = cr_more_ce + {4'd0, unreported[word] & word_ce[word]};
+      cr_more_ue = cr_more_ue + {4'd0, unreported[word] & word_ue[word]};
     end
   end
 

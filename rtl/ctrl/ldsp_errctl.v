@@ -14,10 +14,11 @@ module ldsp_errctl (
     input wire [14:0] cm_ev_pc,
     input wire        cm_ev_trap,
 
-    // CONTROL STATE UPSETS, TWO SLOTS, AND FATAL HALT
+    // CONTROL STATE UPSETS, TWO SLOTS AND A COUNT OF THE REST, AND FATAL HALT
     input wire [ 1:0] cm_rev_valid,
     input wire [ 1:0] cm_rev_ue,
     input wire [15:0] cm_rev_syn,
+    input wire [ 4:0] cm_rev_more,
     input wire        cm_fatal_ev,
 
     // REPLAY
@@ -107,7 +108,7 @@ module ldsp_errctl (
 
   localparam integer NSources = 12;
   localparam integer SrcCommit = 0;  // the only source of precise traps
-  localparam integer CountW = 4;
+  localparam integer CountW = 6;
 
   // CLEAR BITS
   localparam integer ClrElog = 0;
@@ -249,10 +250,14 @@ module ldsp_errctl (
   reg [CountW-1:0] event_count;
   integer source;
 
+  // Control words past the two slots count without a record, because a
+  // slot word always ranks above them.
+  wire [CountW-1:0] more_count = {{(CountW - 5) {1'b0}}, cm_rev_more};
+
   always @(*) begin
     chosen = {RecW{1'b0}};
     chosen_rank = 2'd0;
-    event_count = {CountW{1'b0}};
+    event_count = more_count;
     for (source = NSources - 1; source >= 0; source = source - 1) begin
       if (event_valid[source]) begin
         event_count = event_count + {{(CountW - 1) {1'b0}}, 1'b1};
@@ -351,7 +356,7 @@ module ldsp_errctl (
       integer              index;
 
       always @(*) begin
-        step = {CountW{1'b0}};
+        step = (array == LDSP_ARR_CTRL) ? more_count : {CountW{1'b0}};
         for (index = 0; index < NSources; index = index + 1) begin
           if (event_valid[index] && (event_record[index*RecW+RecArrayLo+:4] == array)) begin
             step = step + {{(CountW - 1) {1'b0}}, 1'b1};

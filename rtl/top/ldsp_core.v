@@ -353,6 +353,7 @@ module ldsp_core #(
   wire [   1:0] cm_rev_valid;
   wire [   1:0] cm_rev_ue;
   wire [  15:0] cm_rev_syn;
+  wire [   4:0] cm_rev_more;
   wire          cm_fatal_ev;
   wire          cm_replay;
   wire [   3:0] cm_rep_array;
@@ -1229,6 +1230,7 @@ module ldsp_core #(
       .cm_rev_valid   (cm_rev_valid),
       .cm_rev_ue      (cm_rev_ue),
       .cm_rev_syn     (cm_rev_syn),
+      .cm_rev_more    (cm_rev_more),
       .cm_fatal_ev    (cm_fatal_ev),
       .cm_replay      (cm_replay),
       .cm_rep_array   (cm_rep_array),
@@ -1276,6 +1278,7 @@ module ldsp_core #(
       .cm_rev_valid  (cm_rev_valid),
       .cm_rev_ue     (cm_rev_ue),
       .cm_rev_syn    (cm_rev_syn),
+      .cm_rev_more   (cm_rev_more),
       .cm_fatal_ev   (cm_fatal_ev),
       .cm_replay     (cm_replay),
       .axi_err_valid (axi_err_valid),

@@ -308,6 +308,8 @@ module ldsp_ctrl_tb;
   logic [  1:0] cr_err_valid;
   logic [  1:0] cr_err_ue;
   logic [ 13:0] cr_err_syn;
+  logic [  4:0] cr_more_ce;
+  logic [  4:0] cr_more_ue;
 
   ldsp_ctrl_regs #(
       .N(19)
@@ -324,7 +326,9 @@ module ldsp_ctrl_tb;
       .cr_ue       (cr_ue),
       .cr_err_valid(cr_err_valid),
       .cr_err_ue   (cr_err_ue),
-      .cr_err_syn  (cr_err_syn)
+      .cr_err_syn  (cr_err_syn),
+      .cr_more_ce  (cr_more_ce),
+      .cr_more_ue  (cr_more_ue)
   );
 
   function automatic logic [6:0] syn32(logic [38:0] mask);
@@ -345,17 +349,31 @@ module ldsp_ctrl_tb;
     step();
     check(cr_err_valid == 2'b00, "control words not fixed");
 
-    // a third waits one cycle
+    // a third is counted and fixed in the same cycle
     u_ctrl_regs.cm_creg_mem_q[2]  = u_ctrl_regs.cm_creg_mem_q[2] ^ mask_a;
     u_ctrl_regs.cm_creg_mem_q[9]  = u_ctrl_regs.cm_creg_mem_q[9] ^ mask_b;
     u_ctrl_regs.cm_creg_mem_q[18] = u_ctrl_regs.cm_creg_mem_q[18] ^ mask_c;
     #1;
     check(cr_err_valid == 2'b11, "three control words: first two not reported");
+    check(cr_more_ce == 5'd1 && cr_more_ue == 5'd0, "three control words: third not counted");
+    check(cr_rdata[18*32+:32] == 32'h0, "third word not read corrected");
     step();
-    check(cr_err_valid == 2'b01 && cr_err_syn[6:0] == syn32(mask_c), "third control word");
-    check(cr_rdata[18*32+:32] == 32'h0, "waiting word not read corrected");
+    check(cr_err_valid == 2'b00 && cr_more_ce == 5'd0, "three control words not all fixed");
+
+    // an uncorrectable word takes the first slot, and the correctable ones behind it count
+    u_ctrl_regs.cm_creg_mem_q[12] = u_ctrl_regs.cm_creg_mem_q[12] ^ mask_a ^ mask_c;
+    u_ctrl_regs.cm_creg_mem_q[3]  = u_ctrl_regs.cm_creg_mem_q[3] ^ mask_b;
+    u_ctrl_regs.cm_creg_mem_q[7]  = u_ctrl_regs.cm_creg_mem_q[7] ^ mask_b;
+    u_ctrl_regs.cm_creg_mem_q[16] = u_ctrl_regs.cm_creg_mem_q[16] ^ mask_c;
+    #1;
+    check(cr_err_valid == 2'b11 && cr_err_ue == 2'b01 && cr_ue, "uncorrectable word not first");
+    check(cr_more_ce == 5'd2 && cr_more_ue == 5'd0, "words past the slots not counted");
     step();
-    check(cr_err_valid == 2'b00, "third control word not fixed");
+    check(cr_err_valid == 2'b01 && cr_more_ce == 5'd0, "correctable words not fixed beside one uncorrectable");
+    u_ctrl_regs.cm_creg_mem_q[12] = u_ctrl_regs.cm_creg_mem_q[12] ^ mask_a ^ mask_c;
+    #1;
+    check(cr_err_valid == 2'b00 && !cr_ue, "uncorrectable word not restored");
+
 
     // the injection port, also behind a write of the same cycle
     ij_ctrl_fire = 1'b1;
@@ -384,6 +402,7 @@ module ldsp_ctrl_tb;
   logic [  1:0] rev_valid = '0;
   logic [  1:0] rev_ue = '0;
   logic [ 15:0] rev_syn = '0;
+  logic [  4:0] rev_more = '0;
   logic [  1:0] poison_ev = '0;
   logic [ 31:0] poison_addr = '0;
   logic [ 13:0] poison_syn = '0;
@@ -420,6 +439,7 @@ module ldsp_ctrl_tb;
       .cm_rev_valid  (rev_valid),
       .cm_rev_ue     (rev_ue),
       .cm_rev_syn    (rev_syn),
+      .cm_rev_more   (rev_more),
       .cm_fatal_ev   (1'b0),
       .cm_replay     (replay_ev),
       .axi_err_valid (1'b0),
@@ -529,6 +549,19 @@ module ldsp_ctrl_tb;
     poison_ev = '0;
     check(count(LDSP_ARR_DTCM) == 2 && err_irq, "two poison slots");
     check(elog_addr == 32'h0044, "poison slot 0 not logged first");
+
+    // control words past the two slots count with every other event of the cycle
+    clear_all();
+    rev_valid = 2'b11;
+    rev_more = 5'd3;
+    poison_ev = 2'b01;
+    step();
+    rev_valid = '0;
+    rev_more = '0;
+    poison_ev = '0;
+    check(count(LDSP_ARR_CTRL) == 5 && count(LDSP_ARR_DTCM) == 1,
+          $sformatf("ERRCNT CTRL %0d DTCM %0d, expected 5 and 1", count(LDSP_ARR_CTRL),
+                    count(LDSP_ARR_DTCM)));
 
     // the store buffer ranks before the scrubber
     clear_all();
