@@ -513,7 +513,11 @@ strobes set still rewrites the program word corrected, or poisons it when it
 is uncorrectable. A read-modify-write
 corrects the word it reads, merges the new bytes, re-encodes and writes, and
 holds the bank from the read to the write so that nothing else can land in
-between.
+between. A word that it reads correctable is logged (source DMA, UE clear),
+and the beat answers OKAY. When both words of a data TCM beat fail, both are
+logged and counted, and ELOG ends with the uncorrectable one, or with the
+lower word when both are of one kind. Events of later beats may be logged
+before them.
 
 Reads always read whole 64-bit words. A correctable error is corrected in the
 returned data, logged (source DMA) and the beat answers OKAY, and the stored
@@ -552,7 +556,11 @@ code word. The scrubber leaves an uncorrectable word unchanged.
 A sub-word store reads the words it partly overwrites while it executes, as a
 load does. If that read is uncorrectable the store traps precisely and writes
 nothing. The merge at drain time uses a fresh read, so DMA data written to the
-other bytes of the word in between is kept.
+other bytes of the word in between is kept. When that fresh read is
+correctable, the word is logged (array DTCM, source DRAIN, UE clear) and
+written corrected with the new bytes. A drain has at most two partial words,
+and when both fail in one drain ELOG ends with the uncorrectable one, or with
+the one in the lower bank when both are of one kind.
 
 Requests that meet
 ------------------

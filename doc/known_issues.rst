@@ -49,11 +49,11 @@ Failing tests
 
 These fail and are listed in ``dv/tests/known_fail.list``:
 
-- ``scrub_meet_drain_dma``. A byte store is drained and a partial DMA write
-  lands on the same word after a correctable flip. The word ends with every
-  written byte and clean check bits, but no event is logged, because a
-  read-modify-write of the drain or of a partial DMA write corrects a
-  correctable word without reporting it.
+- ``weak_ptcm_merge_fix``. A partial DMA write to a program word that holds
+  a single flip writes the merged word corrected, but logs nothing. The
+  program TCM raises its write event (``pt_poison_ev``) only when the merge
+  read is uncorrectable, and the AXI port logs no write event for the
+  program TCM, so the correctable read of the merge is not reported.
 - ``formal_ldsp_ptcm_arb_upsets`` (``make formal``). With upsets the DMA wait
   on a program TCM bank is not bounded by 16 cycles. The proof finds a DMA
   read beat that waits behind two replays nine cycles apart, each keeping DMA
@@ -66,10 +66,10 @@ These fail and are listed in ``dv/tests/known_fail.list``:
 Weaknesses found
 ----------------
 
-- A partial DMA write that poisons both words of one beat reports one event,
-  because the write side of the AXI slave has one error slot. Both words are
-  poisoned. A read beat reports both words. Found by reading the DMA response
-  path.
+- The E3 load alignment corrects the data words with the syndromes that E2
+  registered. A flip in the E3 raw data register itself therefore reaches the
+  load result unchanged and unlogged, like a flip in any other unprotected
+  data register between E2 and C.
 - The fetch unit keeps one corrected program word. If a younger bundle finds
   another correctable word before the older bundle replays, the older one
   replays twice, which the replay limit still allows.

@@ -221,11 +221,17 @@ them first. After eight cycles of waiting a beat ranks below only a hold in
 progress (two cycles) and the sequencer's repair (three cycles), which keeps
 every wait within 16 cycles.
 
-The drain reports words it poisons in two event slots per cycle
-(``dt_poison_ev[1:0]``), the lowest and the highest bank of the drain. A
-drain has at most two partial words, so no poison event is dropped. A word
+Every read-modify-write that merges new bytes reports each word it finds
+correctable or poisons, in four event slots per cycle (``dt_rmw_ev[3:0]``).
+Slots 0 and 1 take the lowest and the highest bank of the drain, and a drain
+has at most two partial words. Slots 2 and 3 take the two words of the
+partial DMA write that completes in the same cycle. The AXI port logs the
+first poisoned word of a DMA write beat with its response, so that word is
+left out of slots 2 and 3, and a write beat shows the AXI port the syndromes
+of its poisoned words only. No event of a merge is therefore dropped. A word
 that the store buffer has already poisoned (syndrome exactly P) raises no
-second event here.
+second poison event here, but a correctable old word under it is still
+reported as correctable.
 
 The ports of the data TCM for these requesters are listed below. Each
 request is held until its grant.
@@ -258,9 +264,10 @@ request is held until its grant.
    * - ``dt_scr_rsp``, ``dt_scr_ce``, ``dt_scr_ue``, ``dt_scr_syn``
      - 1, 1, 1, 7
      - scrubber read result, two cycles after the grant
-   * - ``dt_poison_ev``, ``dt_poison_addr``, ``dt_poison_syn``
-     - 2, 32, 14
-     - drain poison events, slot k in bits [16k+:16] and [7k+:7]
+   * - ``dt_rmw_ev``, ``dt_rmw_ue``, ``dt_rmw_addr``, ``dt_rmw_syn``
+     - 4, 4, 64, 28
+     - read-modify-write events, slots 0 and 1 drain, 2 and 3 DMA, slot k in
+       bits [16k+:16] and [7k+:7]
    * - ``ij_sb_fire``, ``ij_index``, ``ij_mask``
      - 1, 16, 39
      - store-buffer injection at the load-store unit, index entry * 16 + field

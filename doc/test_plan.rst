@@ -187,6 +187,20 @@ Top-level directed tests
    * - ``weak_ctrl_two``
      - two control words flipped in one cycle, twice. Each flip counts in
        ERRCNT
+   * - ``weak_drain_fix``
+     - a byte store and an odd-halfword vector store whose partial words are
+       flipped after their check reads, so the drain's merge finds them
+       correctable. Both vector-store words come in one cycle. The log, the
+       counters and the words are compared with the model
+   * - ``weak_dma_merge``
+     - partial DMA writes over one correctable word, two correctable words,
+       two uncorrectable words and both mixes in one beat. Every word is
+       logged and counted, and the log ends as the model predicts
+   * - ``weak_ptcm_merge_fix``
+     - a partial DMA write over a correctable program word is logged
+   * - ``weak_ctrl_three``
+     - three control words flipped in one cycle while bundles commit, the
+       committed PC the third. All three count in ERRCNT
 
 Still to write: every control register through MTC and MFC.
 

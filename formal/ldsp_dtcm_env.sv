@@ -32,9 +32,10 @@ module ldsp_dtcm_env (
   logic         dt_core_gnt_e1;
   logic [623:0] dt_rdata_e2;
   logic         dt_drn_gnt;
-  logic [  1:0] dt_poison_ev;
-  logic [ 31:0] dt_poison_addr;
-  logic [ 13:0] dt_poison_syn;
+  logic [  3:0] dt_rmw_ev;
+  logic [  3:0] dt_rmw_ue;
+  logic [ 63:0] dt_rmw_addr;
+  logic [ 27:0] dt_rmw_syn;
   logic         dt_dma_gnt;
   logic         dt_dma_rsp;
   logic [ 63:0] dt_dma_rdata;

@@ -601,7 +601,7 @@ bind ldsp_core ldsp_cover u_cover (
     .rvalid          (s_axi_rvalid),
     .rready          (s_axi_rready),
     .rresp           (s_axi_rresp),
-    .dt_poison_ev    (|dt_poison_ev),
+    .dt_poison_ev    (|(dt_rmw_ev[1:0] & dt_rmw_ue[1:0])),
     .pt_poison_ev    (u_ptcm.pt_poison_ev),
     .axi_err_valid   (axi_err_valid),
     .axi_err_ue      (axi_err_ue),

@@ -402,17 +402,22 @@ package ldsp_iss_pkg;
   endfunction
 
   // EVENTS WITHOUT A BUNDLE
-  // DMA reads every 32-bit word of the 64-bit beat, and a correctable one is rewritten.
-  function automatic void dma_word(logic [3:0] array, int index);
+  // A failing word that DMA reads is logged. The result is set for a correctable word.
+  function automatic bit dma_log_word(logic [3:0] array, int index);
     logic [71:0] mask = flip_of(array, index);
     int k = code_width(array);
     logic [7:0] syn = flip_syndrome(k, mask);
     bit ue;
-    if (syn == 0) return;
+    if (syn == 0) return 0;
     ue = !syndrome_correctable(k, syn);
     log_event(log_info(ue, array, LDSP_SRC_DMA, 2'd0, syn), index, 15'h0, 0);
     if (ue) iss_errirq = 1;
-    else repair(array, index);
+    return !ue;
+  endfunction
+
+  // DMA reads every 32-bit word of the 64-bit beat, and a correctable one is rewritten.
+  function automatic void dma_word(logic [3:0] array, int index);
+    if (dma_log_word(array, index)) repair(array, index);
   endfunction
 
   function automatic void iss_dma_read(logic [31:0] axi_addr);
@@ -422,6 +427,34 @@ package ldsp_iss_pkg;
     end else begin
       dma_word(LDSP_ARR_PTCM, int'({axi_addr[14:3], 3'b000}));
     end
+  endfunction
+
+  // A partial DMA write logs every word it merges into that fails, with source DMA. When
+  // both words of a data TCM beat fail, the log ends with the uncorrectable one, or with the
+  // lower word when both are of one kind. Memory follows the poison rule in the AXI model.
+  function automatic void iss_dma_merge(logic [31:0] axi_addr, logic [7:0] strb);
+    int low = int'({axi_addr[15:3], 3'b000});
+    int high = low + 4;
+    bit low_part = strb[3:0] != 4'h0 && strb[3:0] != 4'hf;
+    bit high_part = strb[7:4] != 4'h0 && strb[7:4] != 4'hf;
+    bit high_first;
+    if (axi_addr >= LDSP_AXI_DTCM_SIZE) begin
+      if (strb != 8'hff) void'(dma_log_word(LDSP_ARR_PTCM, int'({axi_addr[14:3], 3'b000})));
+      return;
+    end
+    high_first = !(high_part && flip_of(LDSP_ARR_DTCM, high) != 0 &&
+                   !flip_correctable(LDSP_ARR_DTCM, high)) ||
+        (low_part && flip_of(LDSP_ARR_DTCM, low) != 0 && !flip_correctable(LDSP_ARR_DTCM, low));
+    if (high_first && high_part) void'(dma_log_word(LDSP_ARR_DTCM, high));
+    if (low_part) void'(dma_log_word(LDSP_ARR_DTCM, low));
+    if (!high_first && high_part) void'(dma_log_word(LDSP_ARR_DTCM, high));
+  endfunction
+
+  // A drain that reads a partial word correctable logs it and writes it corrected.
+  function automatic void iss_drain_fix(int word);
+    logic [7:0] syn = flip_syndrome(32, flip_of(LDSP_ARR_DTCM, word * 4));
+    log_event(log_info(0, LDSP_ARR_DTCM, LDSP_SRC_DRAIN, 2'd0, syn), word * 4, 15'h0, 0);
+    repair(LDSP_ARR_DTCM, word * 4);
   endfunction
 
   // A drain that read the word uncorrectable writes the merged data with the poison code.

@@ -35,10 +35,13 @@ module ldsp_errctl (
     input wire [31:0] axi_err2_addr,
     input wire [ 6:0] axi_err2_syn,
 
-    // DRAIN AND DMA READ-MODIFY-WRITE POISON, TWO DATA TCM SLOTS
-    input wire [ 1:0] dt_poison_ev,
-    input wire [31:0] dt_poison_addr,
-    input wire [13:0] dt_poison_syn,
+    // DATA TCM READ-MODIFY-WRITES, TWO DRAIN AND TWO DMA SLOTS
+    input wire [ 3:0] dt_rmw_ev,
+    input wire [ 3:0] dt_rmw_ue,
+    input wire [63:0] dt_rmw_addr,
+    input wire [27:0] dt_rmw_syn,
+
+    // PROGRAM TCM DMA POISON
     input wire        pt_poison_ev,
     input wire [14:0] pt_poison_addr,
     input wire [ 7:0] pt_poison_syn,
@@ -106,7 +109,7 @@ module ldsp_errctl (
   localparam integer RecTrap = RecUe + 1;
   localparam integer RecW = RecTrap + 1;
 
-  localparam integer NSources = 12;
+  localparam integer NSources = 14;
   localparam integer SrcCommit = 0;  // the only source of precise traps
   localparam integer CountW = 6;
 
@@ -127,7 +130,8 @@ module ldsp_errctl (
     scr_ev_valid,
     ls_sb_err_ev,
     pt_poison_ev,
-    dt_poison_ev,
+    dt_rmw_ev[1:0],
+    dt_rmw_ev[3:2],
     axi_err2_valid,
     axi_err_valid,
     cm_rev_valid,
@@ -136,6 +140,18 @@ module ldsp_errctl (
 
   wire [PcW-1:0] no_pc = {PcW{1'b0}};
   wire [XLen-1:0] no_addr = {XLen{1'b0}};
+
+  function automatic [RecW-1:0] rmw_record;
+    input ue;
+    input [2:0] source_code;
+    input [15:0] addr;
+    input [6:0] syn;
+    begin
+      rmw_record = {
+        1'b0, ue, LDSP_ARR_DTCM, source_code, LDSP_SLOT_SB, 16'd0, addr, 1'b0, syn, no_pc
+      };
+    end
+  endfunction
 
   wire [NSources*RecW-1:0] event_record = {
     {1'b0, 1'b1, LDSP_ARR_NONE, LDSP_SRC_CHECK, LDSP_SLOT_SB, no_addr, 8'd0, no_pc},
@@ -184,30 +200,10 @@ module ldsp_errctl (
       pt_poison_syn,
       no_pc
     },
-    {
-      1'b0,
-      1'b1,
-      LDSP_ARR_DTCM,
-      LDSP_SRC_DRAIN,
-      LDSP_SLOT_SB,
-      16'd0,
-      dt_poison_addr[31:16],
-      1'b0,
-      dt_poison_syn[13:7],
-      no_pc
-    },
-    {
-      1'b0,
-      1'b1,
-      LDSP_ARR_DTCM,
-      LDSP_SRC_DRAIN,
-      LDSP_SLOT_SB,
-      16'd0,
-      dt_poison_addr[15:0],
-      1'b0,
-      dt_poison_syn[6:0],
-      no_pc
-    },
+    rmw_record(dt_rmw_ue[1], LDSP_SRC_DRAIN, dt_rmw_addr[31:16], dt_rmw_syn[13:7]),
+    rmw_record(dt_rmw_ue[0], LDSP_SRC_DRAIN, dt_rmw_addr[15:0], dt_rmw_syn[6:0]),
+    rmw_record(dt_rmw_ue[3], LDSP_SRC_DMA, dt_rmw_addr[63:48], dt_rmw_syn[27:21]),
+    rmw_record(dt_rmw_ue[2], LDSP_SRC_DMA, dt_rmw_addr[47:32], dt_rmw_syn[20:14]),
     {
       1'b0,
       axi_err2_ue,
@@ -283,8 +279,9 @@ module ldsp_errctl (
   wire trap_event = cm_ev_valid && cm_ev_trap;
   wire elog_live = elog_valid_q && !apb_elog_clr[ClrElog];
   wire trec_live = trec_valid_q && !apb_elog_clr[ClrTrec];
-  wire errirq_set = cm_fatal_ev || (axi_err_valid && axi_err_ue) || (axi_err2_valid && axi_err2_ue) || (|dt_poison_ev) ||
-      pt_poison_ev || (ls_sb_err_ev && ls_sb_err_ue) || (|(scr_ev_valid & scr_ev_ue));
+  wire errirq_set = cm_fatal_ev || (axi_err_valid && axi_err_ue) || (axi_err2_valid && axi_err2_ue) ||
+      (|(dt_rmw_ev & dt_rmw_ue)) || pt_poison_ev || (ls_sb_err_ev && ls_sb_err_ue) ||
+      (|(scr_ev_valid & scr_ev_ue));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -25,6 +25,7 @@ module ldsp_dbank (
     output        done_ce_o,
     output        done_ue_o,
     output        done_log_o,
+    output        done_log_ue_o,
     output [ 6:0] done_syn_o
 );
 
@@ -230,7 +231,8 @@ module ldsp_dbank (
   assign done_data_o = old_data;
   assign done_ce_o = old_ce;
   assign done_ue_o = poison;
-  assign done_log_o = captured_rmw && fresh_poison;
-  assign done_syn_o = poison && !old_ue ? new_syn : old_syn;
+  assign done_log_o = captured_rmw && (fresh_poison || old_ce);
+  assign done_log_ue_o = fresh_poison;
+  assign done_syn_o = fresh_poison && !old_ue ? new_syn : old_syn;
 
 endmodule

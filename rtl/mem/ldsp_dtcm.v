@@ -20,10 +20,11 @@ module ldsp_dtcm (
     input  [ 63:0] ls_drn_bmask,
     output         dt_drn_gnt,
 
-    // DRAIN POISON EVENTS, TWO SLOTS
-    output [ 1:0] dt_poison_ev,
-    output [31:0] dt_poison_addr,
-    output [13:0] dt_poison_syn,
+    // READ-MODIFY-WRITE EVENTS, TWO DRAIN AND TWO DMA SLOTS
+    output [ 3:0] dt_rmw_ev,
+    output [ 3:0] dt_rmw_ue,
+    output [63:0] dt_rmw_addr,
+    output [27:0] dt_rmw_syn,
 
     // DMA
     input         axi_dt_req,
@@ -84,7 +85,8 @@ module ldsp_dtcm (
   wire [BANKS-1:0] done_dma;
   wire [BANKS-1:0] done_ce;
   wire [BANKS-1:0] done_ue;
-  wire [BANKS-1:0] done_poison_ev;
+  wire [BANKS-1:0] done_log;
+  wire [BANKS-1:0] done_log_ue;
   wire [BANKS*ROW_W-1:0] done_row;
   wire [BANKS*WORD_W-1:0] done_data;
   wire [BANKS*CHK_W-1:0] done_syn;
@@ -253,28 +255,29 @@ module ldsp_dtcm (
       end
 
       ldsp_dbank u_bank (
-          .clk        (clk),
-          .rst_n      (rst_n),
-          .op_read_i  (core_here || scr_here || dma_read),
-          .op_keep_i  (dma_read || scr_here),
-          .op_write_i (dma_full || (drn_here && !drn_part)),
-          .op_rmw_i   (dma_part || drn_part),
+          .clk(clk),
+          .rst_n(rst_n),
+          .op_read_i(core_here || scr_here || dma_read),
+          .op_keep_i(dma_read || scr_here),
+          .op_write_i(dma_full || (drn_here && !drn_part)),
+          .op_rmw_i(dma_part || drn_part),
           .op_repair_i(fix_here),
           .op_inject_i(ij_here),
-          .op_dma_i   (dma_here),
-          .op_row_i   (row),
-          .op_code_i  (ij_here ? ij_dt_mask : dma_here ? dma_code : ls_drn_code[g*CODE_W+:CODE_W]),
-          .op_bmask_i (dma_here ? strobe : ls_drn_bmask[g*4+:4]),
-          .rdata_o    (dt_rdata_e2[g*CODE_W+:CODE_W]),
-          .hold_o     (rmw_hold[g]),
-          .done_v_o   (done_v[g]),
-          .done_dma_o (done_dma[g]),
-          .done_row_o (done_row[g*ROW_W+:ROW_W]),
+          .op_dma_i(dma_here),
+          .op_row_i(row),
+          .op_code_i(ij_here ? ij_dt_mask : dma_here ? dma_code : ls_drn_code[g*CODE_W+:CODE_W]),
+          .op_bmask_i(dma_here ? strobe : ls_drn_bmask[g*4+:4]),
+          .rdata_o(dt_rdata_e2[g*CODE_W+:CODE_W]),
+          .hold_o(rmw_hold[g]),
+          .done_v_o(done_v[g]),
+          .done_dma_o(done_dma[g]),
+          .done_row_o(done_row[g*ROW_W+:ROW_W]),
           .done_data_o(done_data[g*WORD_W+:WORD_W]),
-          .done_ce_o  (done_ce[g]),
-          .done_ue_o  (done_ue[g]),
-          .done_log_o (done_poison_ev[g]),
-          .done_syn_o (done_syn[g*CHK_W+:CHK_W])
+          .done_ce_o(done_ce[g]),
+          .done_ue_o(done_ue[g]),
+          .done_log_o(done_log[g]),
+          .done_log_ue_o(done_log_ue[g]),
+          .done_syn_o(done_syn[g*CHK_W+:CHK_W])
       );
     end
   endgenerate
@@ -321,9 +324,13 @@ module ldsp_dtcm (
   assign dt_dma_rdata = done_data[{dma_due_pair, 1'b0}*WORD_W+:2*WORD_W];
   assign dt_dma_ce = dma_due_v && |pair_ce;
   assign dt_dma_ue = dma_due_v && |pair_ue;
+  // The AXI port logs the first word of a write beat that shows a syndrome,
+  // so a write beat shows only the syndromes of the words it poisoned.
+  wire [1:0] pair_shown = pair_done & (dma_due_read ? 2'b11 : pair_ue);
+
   assign dt_dma_syn = {
-    pair_done[1] ? pair_syn[CHK_W+:CHK_W] : {CHK_W{1'b0}},
-    pair_done[0] ? pair_syn[0+:CHK_W] : {CHK_W{1'b0}}
+    pair_shown[1] ? pair_syn[CHK_W+:CHK_W] : {CHK_W{1'b0}},
+    pair_shown[0] ? pair_syn[0+:CHK_W] : {CHK_W{1'b0}}
   };
 
   // SCRUB RESPONSE
@@ -364,10 +371,12 @@ module ldsp_dtcm (
     end
   end
 
-  // DRAIN POISON
-  // A drain has at most two partial words, the first and the last, so the
-  // lowest and the highest poisoned bank fill the two event slots.
-  wire [ BANKS-1:0] drain_poison = done_v & done_poison_ev & ~done_dma;
+  // READ-MODIFY-WRITE EVENTS
+  // Every word that a merge found failing is logged, whether it was corrected
+  // or poisoned. A drain has at most two partial words, the first and the
+  // last, so the lowest and the highest bank fill the two drain slots.
+  wire [ BANKS-1:0] rmw_log = done_v & done_log;
+  wire [ BANKS-1:0] drain_log = rmw_log & ~done_dma;
   reg  [BANK_W-1:0] low_bank;
   reg  [BANK_W-1:0] high_bank;
 
@@ -375,20 +384,47 @@ module ldsp_dtcm (
     low_bank  = {BANK_W{1'b0}};
     high_bank = {BANK_W{1'b0}};
     for (i = BANKS - 1; i >= 0; i = i - 1) begin
-      if (drain_poison[i]) low_bank = i[BANK_W-1:0];
+      if (drain_log[i]) low_bank = i[BANK_W-1:0];
     end
     for (i = 0; i < BANKS; i = i + 1) begin
-      if (drain_poison[i]) high_bank = i[BANK_W-1:0];
+      if (drain_log[i]) high_bank = i[BANK_W-1:0];
     end
   end
 
-  wire any_poison = |drain_poison;
-  wire two_poison = any_poison && high_bank != low_bank;
-  wire [ADDR_W-1:0] low_addr = {done_row[low_bank*ROW_W+:ROW_W], low_bank, 2'b00};
-  wire [ADDR_W-1:0] high_addr = {done_row[high_bank*ROW_W+:ROW_W], high_bank, 2'b00};
+  wire any_drain = |drain_log;
+  wire two_drain = any_drain && high_bank != low_bank;
 
-  assign dt_poison_ev   = {two_poison, any_poison};
-  assign dt_poison_addr = {high_addr, low_addr};
-  assign dt_poison_syn  = {done_syn[high_bank*CHK_W+:CHK_W], done_syn[low_bank*CHK_W+:CHK_W]};
+  // The DMA slots hold the two words of the beat's bank pair. The AXI port
+  // reports the first poisoned word with the write response, so that word
+  // is left out here.
+  wire [BANK_W-1:0] pair_low_bank = {dma_due_pair, 1'b0};
+  wire [BANK_W-1:0] pair_high_bank = {dma_due_pair, 1'b1};
+  wire [1:0] pair_log = rmw_log[pair_low_bank+:2] & done_dma[pair_low_bank+:2];
+  wire [1:0] axi_logged = pair_ue[0] ? 2'b01 : {pair_ue[1], 1'b0};
+  wire [1:0] dma_log = pair_log & ~axi_logged;
+
+  function automatic [ADDR_W-1:0] word_addr;
+    input [BANK_W-1:0] bank_index;
+    begin
+      word_addr = {done_row[bank_index*ROW_W+:ROW_W], bank_index, 2'b00};
+    end
+  endfunction
+
+  assign dt_rmw_ev = {dma_log, two_drain, any_drain};
+  assign dt_rmw_ue = {
+    done_log_ue[pair_high_bank],
+    done_log_ue[pair_low_bank],
+    done_log_ue[high_bank],
+    done_log_ue[low_bank]
+  };
+  assign dt_rmw_addr = {
+    word_addr(pair_high_bank), word_addr(pair_low_bank), word_addr(high_bank), word_addr(low_bank)
+  };
+  assign dt_rmw_syn = {
+    done_syn[pair_high_bank*CHK_W+:CHK_W],
+    done_syn[pair_low_bank*CHK_W+:CHK_W],
+    done_syn[high_bank*CHK_W+:CHK_W],
+    done_syn[low_bank*CHK_W+:CHK_W]
+  };
 
 endmodule

@@ -291,9 +291,10 @@ module ldsp_core #(
   wire          ls_sb_err_ue;
   wire [   6:0] ls_sb_err_syn;
   wire [   2:0] ls_sb_err_idx;
-  wire [   1:0] dt_poison_ev;
-  wire [  31:0] dt_poison_addr;
-  wire [  13:0] dt_poison_syn;
+  wire [   3:0] dt_rmw_ev;
+  wire [   3:0] dt_rmw_ue;
+  wire [  63:0] dt_rmw_addr;
+  wire [  27:0] dt_rmw_syn;
 
   // DMA
   wire          axi_pt_req;
@@ -1044,9 +1045,10 @@ module ldsp_core #(
       .ls_drn_part    (ls_drn_part),
       .ls_drn_bmask   (ls_drn_bmask),
       .dt_drn_gnt     (dt_drn_gnt),
-      .dt_poison_ev   (dt_poison_ev),
-      .dt_poison_addr (dt_poison_addr),
-      .dt_poison_syn  (dt_poison_syn),
+      .dt_rmw_ev      (dt_rmw_ev),
+      .dt_rmw_ue      (dt_rmw_ue),
+      .dt_rmw_addr    (dt_rmw_addr),
+      .dt_rmw_syn     (dt_rmw_syn),
       .axi_dt_req     (axi_dt_req),
       .axi_dt_we      (axi_dt_we),
       .axi_dt_addr    (axi_dt_addr),
@@ -1290,9 +1292,10 @@ module ldsp_core #(
       .axi_err2_ue   (axi_err2_ue),
       .axi_err2_addr (axi_err2_addr),
       .axi_err2_syn  (axi_err2_syn),
-      .dt_poison_ev  (dt_poison_ev),
-      .dt_poison_addr(dt_poison_addr),
-      .dt_poison_syn (dt_poison_syn),
+      .dt_rmw_ev     (dt_rmw_ev),
+      .dt_rmw_ue     (dt_rmw_ue),
+      .dt_rmw_addr   (dt_rmw_addr),
+      .dt_rmw_syn    (dt_rmw_syn),
       .pt_poison_ev  (pt_poison_ev),
       .pt_poison_addr(pt_poison_addr),
       .pt_poison_syn (pt_poison_syn),

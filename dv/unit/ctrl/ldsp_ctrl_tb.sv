@@ -374,7 +374,6 @@ module ldsp_ctrl_tb;
     #1;
     check(cr_err_valid == 2'b00 && !cr_ue, "uncorrectable word not restored");
 
-
     // the injection port, also behind a write of the same cycle
     ij_ctrl_fire = 1'b1;
     ij_index = 16'd18;
@@ -403,9 +402,10 @@ module ldsp_ctrl_tb;
   logic [  1:0] rev_ue = '0;
   logic [ 15:0] rev_syn = '0;
   logic [  4:0] rev_more = '0;
-  logic [  1:0] poison_ev = '0;
-  logic [ 31:0] poison_addr = '0;
-  logic [ 13:0] poison_syn = '0;
+  logic [  3:0] rmw_ev = '0;
+  logic [  3:0] rmw_ue = '0;
+  logic [ 63:0] rmw_addr = '0;
+  logic [ 27:0] rmw_syn = '0;
   logic         sb_ev = 1'b0;
   logic [  1:0] scr_valid = '0;
   logic [  1:0] scr_ue = '0;
@@ -451,9 +451,10 @@ module ldsp_ctrl_tb;
       .axi_err2_ue   (1'b0),
       .axi_err2_addr (32'd0),
       .axi_err2_syn  (7'd0),
-      .dt_poison_ev  (poison_ev),
-      .dt_poison_addr(poison_addr),
-      .dt_poison_syn (poison_syn),
+      .dt_rmw_ev     (rmw_ev),
+      .dt_rmw_ue     (rmw_ue),
+      .dt_rmw_addr   (rmw_addr),
+      .dt_rmw_syn    (rmw_syn),
       .pt_poison_ev  (1'b0),
       .pt_poison_addr(15'd0),
       .pt_poison_syn (8'd0),
@@ -540,25 +541,50 @@ module ldsp_ctrl_tb;
     scr_valid = '0;
     check(!err_irq && count(LDSP_ARR_DTCM) == 1, "correctable scrubber finding");
 
-    // two data TCM poison slots
+    // two drain poison slots
     clear_all();
-    poison_ev   = 2'b11;
-    poison_addr = {16'h0040, 16'h0044};
-    poison_syn  = {7'h15, 7'h2a};
+    rmw_ev   = 4'b0011;
+    rmw_ue   = 4'b0011;
+    rmw_addr = {32'h0, 16'h0040, 16'h0044};
+    rmw_syn  = {14'h0, 7'h15, 7'h2a};
     step();
-    poison_ev = '0;
+    rmw_ev = '0;
     check(count(LDSP_ARR_DTCM) == 2 && err_irq, "two poison slots");
     check(elog_addr == 32'h0044, "poison slot 0 not logged first");
+
+    // four correctable read-modify-write words in one cycle, the DMA ones ranked first
+    clear_all();
+    rmw_ev   = 4'b1111;
+    rmw_ue   = 4'b0000;
+    rmw_addr = {16'h0104, 16'h0100, 16'h0040, 16'h0044};
+    rmw_syn  = {7'h0b, 7'h0d, 7'h15, 7'h2a};
+    step();
+    rmw_ev = '0;
+    check(count(LDSP_ARR_DTCM) == 4 && !err_irq, "four correctable read-modify-write words");
+    check(elog_addr == 32'h0100 && elog_info[10:4] == {LDSP_SRC_DMA, LDSP_ARR_DTCM} &&
+          elog_info[23:16] == 8'h0d && elog_info[2:1] == 2'b01,
+          $sformatf("correctable DMA merge word not logged first: %08h %08h", elog_info, elog_addr));
+
+    // an uncorrectable drain word outranks a correctable DMA word
+    clear_all();
+    rmw_ev = 4'b0110;
+    rmw_ue = 4'b0010;
+    step();
+    rmw_ev = '0;
+    rmw_ue = '0;
+    check(count(LDSP_ARR_DTCM) == 2 && err_irq, "drain poison beside a DMA correction");
+    check(elog_addr == 32'h0040 && elog_info[10:4] == {LDSP_SRC_DRAIN, LDSP_ARR_DTCM} &&
+          elog_info[2] == 1'b1, "uncorrectable drain word not logged");
 
     // control words past the two slots count with every other event of the cycle
     clear_all();
     rev_valid = 2'b11;
     rev_more = 5'd3;
-    poison_ev = 2'b01;
+    rmw_ev = 4'b0001;
     step();
     rev_valid = '0;
     rev_more = '0;
-    poison_ev = '0;
+    rmw_ev = '0;
     check(count(LDSP_ARR_CTRL) == 5 && count(LDSP_ARR_DTCM) == 1,
           $sformatf("ERRCNT CTRL %0d DTCM %0d, expected 5 and 1", count(LDSP_ARR_CTRL),
                     count(LDSP_ARR_DTCM)));

@@ -78,9 +78,10 @@ module ldsp_lsu_tb;
   logic          ls_sb_err_ue;
   logic [   6:0] ls_sb_err_syn;
   logic [   2:0] ls_sb_err_idx;
-  logic [   1:0] dt_poison_ev;
-  logic [  31:0] dt_poison_addr;
-  logic [  13:0] dt_poison_syn;
+  logic [   3:0] dt_rmw_ev;
+  logic [   3:0] dt_rmw_ue;
+  logic [  63:0] dt_rmw_addr;
+  logic [  27:0] dt_rmw_syn;
   logic          axi_dt_req;
   logic          axi_dt_we;
   logic [  12:0] axi_dt_addr;
@@ -194,9 +195,10 @@ module ldsp_lsu_tb;
       .ls_drn_part    (ls_drn_part),
       .ls_drn_bmask   (ls_drn_bmask),
       .dt_drn_gnt     (dt_drn_gnt),
-      .dt_poison_ev   (dt_poison_ev),
-      .dt_poison_addr (dt_poison_addr),
-      .dt_poison_syn  (dt_poison_syn),
+      .dt_rmw_ev      (dt_rmw_ev),
+      .dt_rmw_ue      (dt_rmw_ue),
+      .dt_rmw_addr    (dt_rmw_addr),
+      .dt_rmw_syn     (dt_rmw_syn),
       .axi_dt_req     (axi_dt_req),
       .axi_dt_we      (axi_dt_we),
       .axi_dt_addr    (axi_dt_addr),
@@ -673,6 +675,7 @@ module ldsp_lsu_tb;
 
   // Apply a committed store to the model.
   int expect_poison[$];
+  int expect_fix[$];
 
   task automatic apply_store(input op_t o);
     logic [31:0] a = op_addr(o);
@@ -683,8 +686,10 @@ module ldsp_lsu_tb;
     for (int w = first; w <= last; w++) begin
       bit full = w * 4 >= a && w * 4 + 3 <= a + size - 1;
       if (full) word_state[w] = 0;
-      else if (word_state[w] == 1) word_state[w] = 0;
-      else if (word_state[w] == 2) expect_poison.push_back(w * 4);
+      else if (word_state[w] == 1) begin
+        expect_fix.push_back(w * 4);
+        word_state[w] = 0;
+      end else if (word_state[w] == 2) expect_poison.push_back(w * 4);
     end
   endtask
 
@@ -933,8 +938,16 @@ module ldsp_lsu_tb;
       );
   end
 
-  // POISON EVENTS
+  // DRAIN EVENTS
+  task automatic take_expected(ref int expected[$], input int address, input string what);
+    int found[$];
+    found = expected.find_first_index(a) with (a == address);
+    if (found.size() == 0) fail($sformatf("unexpected %s at %h", what, address));
+    else expected.delete(found[0]);
+  endtask
+
   int poison_events = 0;
+  int fix_events = 0;
   int sb_events = 0;
   typedef struct {
     bit         ue;
@@ -944,19 +957,18 @@ module ldsp_lsu_tb;
   sb_event_t sb_expect[$];
 
   always @(posedge clk) begin
+    // The two partial words of one drain may be reported in either slot.
     for (int slot = 0; slot < 2; slot++) begin
-      if (rst_n && dt_poison_ev[slot]) begin
-        int found[$];
-        int address;
-        address = int'(dt_poison_addr[slot*16+:16]);
+      if (rst_n && dt_rmw_ev[slot] && dt_rmw_ue[slot]) begin
         poison_events++;
-        // The two partial words of one drain may be reported in either slot.
-        found = expect_poison.find_first_index(a) with (a == address);
-        if (found.size() == 0) fail($sformatf("unexpected poison at %h", address));
-        else expect_poison.delete(found[0]);
+        take_expected(expect_poison, int'(dt_rmw_addr[slot*16+:16]), "poison");
+      end
+      if (rst_n && dt_rmw_ev[slot] && !dt_rmw_ue[slot]) begin
+        fix_events++;
+        take_expected(expect_fix, int'(dt_rmw_addr[slot*16+:16]), "drain correction");
       end
     end
-    if (rst_n && dt_poison_ev == 2'b10) fail("second poison slot used alone");
+    if (rst_n && dt_rmw_ev[1:0] == 2'b10) fail("second drain slot used alone");
     if (rst_n && ls_sb_err_ev) begin
       sb_events++;
       if (sb_expect.size() == 0) begin
@@ -1181,7 +1193,8 @@ module ldsp_lsu_tb;
     $display("DMA beats %0d, longest wait %0d cycles", dma_beats, dma_max_wait);
     $display("scrubber reads %0d, repair slot writes %0d", scrub_responses, fix_writes);
     check_coverage();
-    $display("control upsets %0d, store buffer errors %0d", upsets, sb_events);
+    $display("control upsets %0d, store buffer errors %0d, drain corrections %0d", upsets, sb_events,
+             fix_events);
     if (sb_expect.size() != 0) fail($sformatf("%0d store buffer errors missing", sb_expect.size()));
     if (errors == 0) $display("PASS");
     else $display("FAIL (%0d errors)", errors);

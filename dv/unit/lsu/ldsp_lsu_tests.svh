@@ -225,6 +225,7 @@ task automatic test_errors();
   push(o);
   push(make_op(LDSP_LS_LW, 32'h5300, '0));
   drain_all();
+  if (expect_fix.size() != 0) fail("drain correction event missing");
 endtask
 
 // DMA ON A POISONED WORD
