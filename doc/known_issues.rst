@@ -51,22 +51,19 @@ Failing tests
 
 These fail and are listed in ``dv/tests/known_fail.list``:
 
-- ``scrub_meet_drain_dma``. A byte store is drained and a partial DMA write
-  lands on the same word after a correctable flip. The word ends with every
-  written byte and clean check bits, but no event is logged, because a
-  read-modify-write of the drain or of a partial DMA write corrects a
-  correctable word without reporting it.
+- ``weak_ptcm_merge_fix``. A partial DMA write to a program word that holds
+  a single flip writes the merged word corrected, but logs nothing. The
+  program TCM raises its write event (``pt_poison_ev``) only when the merge
+  read is uncorrectable, and the AXI port logs no write event for the
+  program TCM, so the correctable read of the merge is not reported.
 
 Weaknesses found
 ----------------
 
-- A partial DMA write that poisons both words of one beat reports one event,
-  because the write side of the AXI slave has one error slot. Both words are
-  poisoned. A read beat reports both words. Found by reading the DMA response
-  path.
-- Of the committed control words, two failing words are reported and
-  corrected per cycle. A third waits a cycle, and if a commit overwrites it
-  in that cycle its upset is never counted. Found by reading the design.
+- The E3 load alignment corrects the data words with the syndromes that E2
+  registered. A flip in the E3 raw data register itself therefore reaches the
+  load result unchanged and unlogged, like a flip in any other unprotected
+  data register between E2 and C.
 - The fetch unit keeps one corrected program word. If a younger bundle finds
   another correctable word before the older bundle replays, the older one
   replays twice, which the replay limit still allows.
@@ -93,10 +90,9 @@ Weaknesses found
 - The replay and injection tests place store-buffer injections while a run of
   vector stores keeps all eight entries full, because which entry holds which
   store is not visible at the ports.
-- ``make synth`` shows two pieces of area that buy nothing: the E3 load
-  correction in ``ldsp_lsu_align`` runs 16 full SECDED decoders where at most
-  9 words are used, and the R-stage vector forward in ``ldsp_issue`` has a
-  fourth source that only commit needs. They are not changed yet.
+- ``make synth`` shows a piece of area that buys nothing: the R-stage vector
+  forward in ``ldsp_issue`` has a fourth source that only commit needs. It is
+  not changed yet.
 - The three copies of each store-buffer flag survive synthesis only through
   the ``keep`` attributes of ``ldsp_tmr_reg``. ``dv/unit/tmr`` checks this on
   the generic netlist in CI, and ``make tmr-netlist`` checks it on the SG13G2

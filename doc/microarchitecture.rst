@@ -192,6 +192,13 @@ discarded on a squash.
   corrected, merged with the new bytes, re-encoded and written while the bank
   is held. An uncorrectable read there writes poison.
 
+A load's bank words are checked in E2, and the sixteen syndromes are
+registered into E3 with the raw words. E3 rotates the data words and their
+syndromes so that the word at the access address comes first, then corrects
+the nine words that a vector access can span. Each data bit flips when its
+word's syndrome equals that bit's column of the code, so E3 forms no syndrome
+of its own.
+
 There is no store-to-load forwarding. A load or sub-word store that overlaps
 an older entry holds in E1 until that entry has drained. A sub-word store also
 reads its partial words in E1 exactly as a load does, so an uncorrectable
@@ -252,11 +259,17 @@ them first. After eight cycles of waiting a beat ranks below only a hold in
 progress (two cycles) and the sequencer's repair (three cycles), which keeps
 every wait within 16 cycles.
 
-The drain reports words it poisons in two event slots per cycle
-(``dt_poison_ev[1:0]``), the lowest and the highest bank of the drain. A
-drain has at most two partial words, so no poison event is dropped. A word
+Every read-modify-write that merges new bytes reports each word it finds
+correctable or poisons, in four event slots per cycle (``dt_rmw_ev[3:0]``).
+Slots 0 and 1 take the lowest and the highest bank of the drain, and a drain
+has at most two partial words. Slots 2 and 3 take the two words of the
+partial DMA write that completes in the same cycle. The AXI port logs the
+first poisoned word of a DMA write beat with its response, so that word is
+left out of slots 2 and 3, and a write beat shows the AXI port the syndromes
+of its poisoned words only. No event of a merge is therefore dropped. A word
 that the store buffer has already poisoned (syndrome exactly P) raises no
-second event here.
+second poison event here, but a correctable old word under it is still
+reported as correctable.
 
 The ports of the data TCM for these requesters are listed below. Each
 request is held until its grant.
@@ -289,9 +302,10 @@ request is held until its grant.
    * - ``dt_scr_rsp``, ``dt_scr_ce``, ``dt_scr_ue``, ``dt_scr_syn``
      - 1, 1, 1, 7
      - scrubber read result, two cycles after the grant
-   * - ``dt_poison_ev``, ``dt_poison_addr``, ``dt_poison_syn``
-     - 2, 32, 14
-     - drain poison events, slot k in bits [16k+:16] and [7k+:7]
+   * - ``dt_rmw_ev``, ``dt_rmw_ue``, ``dt_rmw_addr``, ``dt_rmw_syn``
+     - 4, 4, 64, 28
+     - read-modify-write events, slots 0 and 1 drain, 2 and 3 DMA, slot k in
+       bits [16k+:16] and [7k+:7]
    * - ``ij_sb_fire``, ``ij_index``, ``ij_mask``
      - 1, 16, 39
      - store-buffer injection at the load-store unit, index entry * 16 + field
@@ -549,9 +563,10 @@ between adds eight cycles, and it needs a new upset.
 
 The committed control words report up to two failing words per cycle to error
 control, the lowest uncorrectable one first and then the lowest remaining
-one, and only those two are corrected in place. A third failing word waits a
-cycle and is still read corrected, so every upset counts once in ERRCNT
-unless a commit overwrites the waiting word first.
+one, with their syndromes. Any further failing words are only counted
+(``cm_rev_more``), because a slot word always ranks above them in ELOG. Every
+correctable word is corrected in place in the cycle it is found, so a commit
+write in the next cycle cannot hide an upset from ERRCNT.
 
 Injection uses the same bank paths. A TCM injection is a read-modify-write
 that writes the raw word with the masked bits flipped, at the rank below the
