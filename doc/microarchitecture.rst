@@ -115,8 +115,8 @@ E1 then works from flops only:
 Only the LS unit allocates store-buffer entries, and only from E1, so no
 entry can be reused while a held access still points at it.
 
-The registered address fields and the overlap vector are new state in E1, so
-R generates two parity bits over them (one over the overlap vector, one over
+The registered address fields and the overlap vector are pipeline state like
+any other, so R generates two parity bits over them (one over the overlap vector, one over
 the rest) and E1 checks them when the access leaves. A mismatch marks the
 bundle as a parity error, and C flushes and refetches it. An access whose
 registered address flipped therefore never commits, and its store-buffer

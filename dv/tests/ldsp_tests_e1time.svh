@@ -345,7 +345,8 @@ endtask
 
 // UPSETS IN THE NEW E1 STATE
 // One bit of a held access's registered address, pointer, bank set, read flag or overlap is
-// flipped. The E1 parity check must turn each flip into a refetch, never a wrong result.
+// flipped, the last one on a byte store that would take a store-buffer entry at the wrong
+// word. The E1 parity check must turn each flip into a refetch, never a wrong result.
 task automatic e1time_flip(int what);
   int waited = 0;
   do begin
@@ -362,12 +363,13 @@ task automatic e1time_flip(int what);
     1: u_core.u_lsu.ls_addr_e1[3] = ~u_core.u_lsu.ls_addr_e1[3];
     2: u_core.u_lsu.ls_ptr_e1[4] = ~u_core.u_lsu.ls_ptr_e1[4];
     3: u_core.u_lsu.ls_read_e1_q = 1'b0;
-    default: u_core.u_lsu.ls_bank_set_e1 = u_core.u_lsu.ls_bank_set_e1 ^ 16'h0100;
+    4: u_core.u_lsu.ls_bank_set_e1 = u_core.u_lsu.ls_bank_set_e1 ^ 16'h0100;
+    default: u_core.u_lsu.ls_addr_e1[4] = ~u_core.u_lsu.ls_addr_e1[4];
   endcase
 endtask
 
 task automatic test_e1time_upset();
-  int flips = 5;
+  int flips = 6;
   asm_prologue();
   asm_li(9, E1T_AREA);
   asm_li(10, 32'hdead_beef);
@@ -378,6 +380,7 @@ task automatic test_e1time_upset();
     asm_filler(8);
     void'(asm_b1(asm_sw(10, 9, base + 'h40)));
     if (round == 2) void'(asm_b1(asm_lw_pm(20, 4, 0, 4)));
+    else if (round == 5) void'(asm_b1(asm_sb(4, 9, base + 'h41)));
     else void'(asm_b1(asm_lw(20, 9, base + 'h40)));
     void'(asm_b1(asm_addi(21, 4, 0)));
     void'(asm_b1(asm_sw(20, 9, base + 'h44)));

@@ -275,7 +275,7 @@ module ldsp_lsu (
   wire [ENTRIES-1:0] overlap_r;
   wire advance_e1 = !ls_hold_e1;
 
-  // These fields are new state in E1, so they carry parity from R.
+  // The E1 access fields carry parity from R, checked when the access leaves E1.
   wire read_go_r = go_r && (load_r || partial_r);
   wire alloc_go_r = go_r && store_r;
   wire fields_par_r = ^{
