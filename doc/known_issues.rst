@@ -112,6 +112,10 @@ Weaknesses found
   accumulators never stall, so their producers are tracked by the MAC itself,
   by tag and accumulator index at each of its stages, instead of by a
   scoreboard entry.
+- ``vec_readout`` runs for 390 to 560 s of wall time in the top-level
+  testbench built without C++ optimization, close to the 600 s limit that
+  ``make test-top`` gives each test. On a loaded machine it can time out
+  with an empty log, although it passes when run alone.
 - Yosys crashed once (a thread stack overflow) and once spun for minutes in
   ``opt_clean`` on the flattened core during ``make elab``. ``make elab`` no
   longer runs ``opt_clean`` and raises the stack limit. The cause inside
