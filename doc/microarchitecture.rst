@@ -192,13 +192,6 @@ discarded on a squash.
   corrected, merged with the new bytes, re-encoded and written while the bank
   is held. An uncorrectable read there writes poison.
 
-A load's bank words are checked in E2, and the sixteen syndromes are
-registered into E3 with the raw words. E3 rotates the data words and their
-syndromes so that the word at the access address comes first, then corrects
-the nine words that a vector access can span. Each data bit flips when its
-word's syndrome equals that bit's column of the code, so E3 forms no syndrome
-of its own.
-
 There is no store-to-load forwarding. A load or sub-word store that overlaps
 an older entry holds in E1 until that entry has drained. A sub-word store also
 reads its partial words in E1 exactly as a load does, so an uncorrectable

@@ -1,9 +1,6 @@
 // E3 load correction, alignment and error summary.
 module ldsp_lsu_align (
-    // The check bits of the raw words are spent on the E2 syndromes.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  [623:0] raw_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  [ 15:0] used_i,
     input  [ 15:0] ce_i,
     input  [ 15:0] ue_i,
@@ -27,70 +24,52 @@ module ldsp_lsu_align (
   localparam integer CHK_W = LDSP_CHK32_W;
   localparam integer ROW_BITS = BANKS * WORD_W;
 
-  localparam integer K = WORD_W;
-  localparam integer USED_WORDS = LDSP_VLEN / WORD_W + 1;  // a vector at an odd halfword spans nine words
-  localparam integer USED_BITS = USED_WORDS * WORD_W;
-
-  `include "ldsp_secded.vh"
-
-  localparam [8*(K+1)-1:0] COLUMNS = ldsp_secded_columns(CHK_W);
-
   integer i;
   genvar g;
-  genvar j;
-
-  // WORD ROTATE
-  // The row is circular because wrapped banks were read one row higher, so
-  // the word at the access address comes first after the rotation.
-  wire [ROW_BITS-1:0] data_row;
-
-  generate
-    for (g = 0; g < BANKS; g = g + 1) begin : g_strip
-      assign data_row[g*WORD_W+:WORD_W] = raw_i[g*CODE_W+:WORD_W];
-    end
-  endgenerate
-
-  // Each syndrome gets a byte, so both rotations shift by whole words.
-  wire [BANKS*8-1:0] syn_row;
-
-  generate
-    for (g = 0; g < BANKS; g = g + 1) begin : g_pad
-      assign syn_row[g*8+:8] = {1'b0, syn_i[g*CHK_W+:CHK_W]};
-    end
-  endgenerate
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [2*ROW_BITS-1:0] data_rotated = {data_row, data_row} >> {addr_i[5:2], 5'd0};
-  wire [ 2*BANKS*8-1:0] syn_rotated = {syn_row, syn_row} >> {addr_i[5:2], 3'd0};
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // CORRECTION
-  // The E2 syndromes select the bit to flip, so no syndrome is formed again.
-  wire [ USED_BITS-1:0] words;
+  wire [ROW_BITS-1:0] row;
 
   generate
-    for (g = 0; g < USED_WORDS; g = g + 1) begin : g_word
-      wire [CHK_W-1:0] syn = syn_rotated[g*8+:CHK_W];
+    for (g = 0; g < BANKS; g = g + 1) begin : g_bank
+      // Detection was done in E2.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [CHK_W-1:0] unused_syn;
+      wire unused_ce;
+      wire unused_ue;
+      wire [CHK_W-1:0] unused_check;
+      /* verilator lint_on UNUSEDSIGNAL */
 
-      for (j = 0; j < WORD_W; j = j + 1) begin : g_bit
-        assign words[g*WORD_W+j] = data_rotated[g*WORD_W+j] ^ (syn == COLUMNS[8*j+:CHK_W]);
-      end
+      ldsp_secded_dec #(
+          .K(WORD_W)
+      ) u_dec (
+          .data_i (raw_i[g*CODE_W+:WORD_W]),
+          .check_i(raw_i[g*CODE_W+WORD_W+:CHK_W]),
+          .syn_o  (unused_syn),
+          .ce_o   (unused_ce),
+          .ue_o   (unused_ue),
+          .data_o (row[g*WORD_W+:WORD_W]),
+          .check_o(unused_check)
+      );
     end
   endgenerate
 
-  // VECTOR SELECT
+  // VECTOR ROTATE
+  // The row is circular because wrapped banks were read one row higher. Only
+  // the low slice of each shifter below is used.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [USED_BITS-1:0] words_shifted = words >> {addr_i[1], 4'd0};
+  wire [2*ROW_BITS-1:0] row_rotated = {row, row} >> {addr_i[5:1], 4'd0};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign vector_o = words_shifted[LDSP_VLEN-1:0];
+  assign vector_o = row_rotated[LDSP_VLEN-1:0];
 
   // SCALAR EXTRACT
-  wire [WORD_W-1:0] word = words[WORD_W-1:0];
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [WORD_W-1:0] word_at_byte = word >> {addr_i[1:0], 3'd0};
+  wire [ROW_BITS-1:0] word_shifted = row >> {addr_i[5:2], 5'd0};
+  wire [  WORD_W-1:0] word_at_byte = word_shifted[WORD_W-1:0] >> {addr_i[1:0], 3'd0};
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  [WORD_W-1:0] scalar;
+  wire [  WORD_W-1:0] word = word_shifted[WORD_W-1:0];
+  reg  [  WORD_W-1:0] scalar;
 
   always @* begin
     case (op_i)
