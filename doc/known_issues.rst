@@ -60,10 +60,6 @@ These fail and are listed in ``dv/tests/known_fail.list``:
 Weaknesses found
 ----------------
 
-- The E3 load alignment corrects the data words with the syndromes that E2
-  registered. A flip in the E3 raw data register itself therefore reaches the
-  load result unchanged and unlogged, like a flip in any other unprotected
-  data register between E2 and C.
 - The fetch unit keeps one corrected program word. If a younger bundle finds
   another correctable word before the older bundle replays, the older one
   replays twice, which the replay limit still allows.
