@@ -104,10 +104,15 @@ module ldsp_loop_ctl (
       end
 
       always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) issue_count_q <= {CountW{1'b0}};
-        else if (cm_squash) issue_count_q <= squash_count[CountW*level+:CountW];
-        else if (issue_set) issue_count_q <= sc_loop_cnt_r;
-        else issue_count_q <= issue_count_q - {31'd0, issue_step[level]};
+        if (!rst_n) begin
+          issue_count_q <= {CountW{1'b0}};
+        end else if (cm_squash) begin
+          issue_count_q <= squash_count[CountW*level+:CountW];
+        end else if (issue_set) begin
+          issue_count_q <= sc_loop_cnt_r;
+        end else begin
+          issue_count_q <= issue_count_q - {31'd0, issue_step[level]};
+        end
       end
 
       assign fe_loop_start[PcW*level+:PcW] = start_q;
