@@ -949,6 +949,11 @@ conflicts add cycles that depend on traffic and not on the program.
    * - MFC of LS0 to LC1 within three cycles of a loop-register update
      - 7 (refetch)
 
+A taken transfer whose own operands are ready starts fetching its target
+even while its bundle waits in R, for a memory conflict of the bundle before
+it or for an operand of another slot, so the wait and the two cycles
+overlap. After a wait of h cycles the transfer costs max(0, 2 - h) cycles.
+
 SECDED code
 -----------
 

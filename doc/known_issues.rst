@@ -18,6 +18,13 @@ Targets not met or not measured
   unit and the proposed RTL fixes are in ``doc/timing.rst``. No RTL change
   for timing has been made yet. Clock tree synthesis, routing and hold repair
   have not been run, so ``make pnr`` does not pass.
+- The taken-transfer redirect now leaves R before issue and selects between
+  target PCs registered in D, so the E1 hold and the squash no longer reach
+  the program TCM address (a Yosys fan-out selection finds no path). The
+  program TCM still forms the even-bank row of a two-line read from the line
+  after that select, so one 10-bit increment remains between the R compare
+  and the macro address pins. Placement timing has not been run again on
+  this change.
 - The upset campaign has not reached 10,000 runs. ``make campaign`` ran 594
   runs drawn in proportion to the bits of each array and 60 runs drawn evenly
   over the arrays, on the design before the last merge of the replay, scrubber

@@ -50,10 +50,11 @@ Pipeline
      - program TCM data with check bits captured into the fetch buffer
    * - D
      - bundle extraction at the aligner PC, SECDED detection on the fetched
-       words, decode, legality, parity over the decoded bundle and PC
+       words, decode, legality, branch and loop-end targets and the
+       fall-through PC, parity over the decoded bundle, PC and targets
    * - R
      - scoreboard, whole-bundle issue, register reads with detection,
-       forwarding, branch and loop-setup resolution
+       forwarding, branch and loop-setup resolution, redirect
    * - E1
      - scalar ALU, AGU, vector ALU first stage, MAC operand select and partial
        products, data TCM address and bank request
@@ -76,6 +77,8 @@ There are two stall points. Issue stalls in R (``iss_stall_r``) when a source
 is not ready, and the load-store unit holds E1 (``ls_hold_e1``). The stages
 advance as follows:
 
+* D loads R when R is empty or issues. A redirect from R empties F1, F2 and
+  D in the cycle it is sent, whether or not its own bundle issues then.
 * E1 loads from R when E1 is not held, and gets a bubble when R is empty or
   stalled.
 * E2 loads from E1 when E1 is not held, and otherwise gets a bubble.
@@ -313,6 +316,51 @@ injection (``ij_fbuf_fire``, ``ij_index`` = entry * 2 + word) flips the
 stored code word after any capture of the same cycle, so the bundle that
 reads it finds the error in D.
 
+Redirect from R
+~~~~~~~~~~~~~~~
+
+A taken transfer (branch, J, CALL, JR, CALLR, LOOP or LOOPI setup) sends
+its redirect in the first cycle in which its bundle is in R with the
+operands of its own slot ready (``iss_sb_ready_r``: compare operands, JR or
+CALLR register, LOOP count). It does not wait for issue, so an E1 hold
+(``ls_hold_e1``) or a stall on an operand of another slot delays the bundle
+but not the redirect. The redirect empties F1, F2 and D and sends the target
+line and the next one to the program TCM in the same cycle. The target
+bundle then waits in D until the transfer issues. A redirect that loses the
+program TCM arbitration is kept by fetch as a two-line restart read of the
+same lines until it is granted, because R does not send it again.
+
+D adds the branch offset to the bundle PC and the loop body length to the
+fall-through PC, and registers the target, the loop end and the fall-through
+PC with the bundle under the parity bit of the D to R register. In R the
+compare only selects between these registered PCs. JR and CALLR take their
+target from the forwarded register. The program TCM still forms the
+even-bank row of a two-line read from the line (line + 1 when the target
+line is odd), so one 10-bit increment follows the select for every
+redirect.
+
+A flag kept with the R bundle (``sc_sent_q``) marks a bundle whose redirect
+has left. It is set only while the same bundle stays in R, and it is clear
+whenever R takes a new bundle or a bubble, is squashed or issues, so each
+bundle in R sends exactly one redirect. A squash in the same cycle wins.
+The squash is kept off the redirect request itself, to keep it off the
+program TCM address, and fetch, the aligner, the loop counts and D all give
+the squash priority over a redirect of the same cycle. After a squash the
+transfer is fetched again and sends a new redirect.
+
+An upset of a registered target or fall-through PC shows as a parity error
+of the D to R register, and the bundle refetches at C. An upset of the flag
+either drops a redirect, which the PC check at C turns into a refetch, or
+repeats it, which restarts fetch at the same target with the same counts.
+
+With the redirect sent at cycle t and the bundle issued at t + h, the
+target is in R at t + 3 or t + h + 1, whichever is later. The taken-transfer
+cost is therefore 2 cycles when the bundle issues at once and max(0, 2 - h)
+cycles when it waits h cycles in R after its redirect.
+
+Loop counts
+~~~~~~~~~~~
+
 Four copies of each loop count exist, because fetch runs ahead of the
 pipeline:
 
@@ -328,7 +376,12 @@ pipeline:
   taken transfer. A redirect from R reloads the fetch and aligner counts from
   it, because fetch may already have counted several iterations that the
   redirect discards. Reloading from the committed count would be wrong here,
-  because an older loop-end bundle may still be in flight.
+  because an older loop-end bundle may still be in flight. The reload
+  happens in the cycle the redirect is sent, which may come before its
+  bundle issues. No other bundle issues in between, so fetch and the aligner
+  get exactly the counts they would get at the issue. A loop setup writes
+  the loop start, end and new count of its level into fetch and the aligner
+  with its redirect, and into the R count only when it issues.
 * C holds the committed count, updated when the loop-end bundle commits. A
   squash reloads the other three from it.
 
@@ -590,8 +643,8 @@ run with two threads and found no error.
        committed values, aligner and R agree on every loop-back, fetch
        never goes a different way than the aligner, the replay bound, the
        replay hold, uncommitted stores, a bundle always reaches C again
-     - 5,364,084
-     - 109 s
+     - 5,529,069
+     - 194 s
 
 The bank word model holds one data TCM word or one program TCM word with
 every requester of its arbiter: core load, the check read of a sub-word
@@ -621,11 +674,14 @@ the longest waits for the bank are:
      - 9
 
 The pipeline model runs one loop program through F1 to C cycle by cycle with
-the stall, hold and forwarding rules above, the commit check order, replay,
-refetch, traps, one interrupt and one halt request, and the fetch, aligner,
-R and committed loop counts. Loop counts run from 0 to 2 on the inner level
+the stall, hold and forwarding rules above, the early redirect and its flag,
+the commit check order, replay, refetch, traps, one interrupt and one halt
+request, and the fetch, aligner, R and committed loop counts. In the model
+program the branch operand is the last operand of its bundle to become
+ready, so the model does not tell the branch slot's readiness from that of
+the whole bundle. Loop counts run from 0 to 2 on the inner level
 and 1 to 2 on the outer, and the inner body is either one bundle or ends on
-the same bundle as the outer one. To finish in about two minutes the model
+the same bundle as the outer one. To finish in about three minutes the model
 leaves out bundles longer than one syllable (a line holds two bundles, so no
 bundle crosses a line or straddles a loop end), a fetch buffer deeper than
 two lines, values beyond modulo 2, more than one store, counts above 2 and
@@ -654,6 +710,16 @@ constants, and every one of them gives a counterexample:
 * No PC check at C: an upset in the aligner count commits a wrong bundle.
 * Replay hold ending only at commit: a replayed bundle that traps keeps the
   hold through the trap handler.
+* Redirect flag whose set wins over the clear by the issue of the same
+  cycle: the flag outlives its bundle, the loop setup right behind a loop
+  setup sends no redirect, and fetch runs down the fall-through path.
+
+The model also keeps the redirect at issue, the rule before the early
+redirect. It gives no counterexample and reaches 5,364,084 states, the
+count of the model before the change, which shows that the early redirect
+is the only change to the rules. The checks cannot tell the two apart,
+because the early redirect changes when the target arrives and not which
+bundles commit.
 
 Building the models settled these points:
 
@@ -684,9 +750,10 @@ synthesis.
      - Estimate
      - Basis
    * - Taken branch, J, CALL, JR, CALLR, loop setup
-     - 2 cycles
-     - resolved in R at t, program TCM address in the same cycle, target in
-       R at t + 3
+     - 2 cycles, less behind an E1 hold or a stall of another slot
+     - redirect at t, the first cycle in R with the branch slot's operands
+       ready, program TCM address in the same cycle, target in R at t + 3
+       or one cycle after the transfer issues, whichever is later
    * - Correctable error on any read
      - 8 cycles (specification's limit 12)
      - detected at t, refetch at t + 1, replayed bundle in C at t + 8. A
@@ -703,6 +770,10 @@ synthesis.
      - 64 output blocks of 64 MAC operations and two read-outs, with loads
        three bundles ahead and hardware loops removing the branches
 
-The R-stage path (register read, forward, compare, next-PC select and program
-TCM address setup) is the longest control path and must be confirmed by
-synthesis early.
+The R-stage path to the program TCM is register read, forward, compare,
+the select between registered target PCs and the program TCM address setup.
+The E1 hold no longer reaches it. A Yosys selection of the combinational
+fan-out of ``ls_hold_e1`` in the flattened core reaches issue
+(``iss_issue_r``) and the take of D (``dec_take_d``), which end at
+registers, and no fetch request, fetch line or program TCM pin. This path
+must still be timed again after placement.

@@ -190,6 +190,73 @@ Top-level directed tests
 
 Still to write: every control register through MTC and MFC.
 
+Early redirect
+--------------
+
+A taken transfer sends its redirect from R before it issues when the bundle
+waits there, so these tests put a transfer right behind a bundle that holds
+in E1. A monitor in the testbench lists, for every issued transfer, the
+cycles from its redirect to its issue (w), and counts squashes, interrupts
+and halts that meet a transfer waiting in R. Where the program allows it,
+the cost of every transfer is measured at commit and must be max(0, 2 - w)
+cycles. Each test also checks that some redirect left before its bundle
+issued, and compares the commit trace and the end state with the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Covers
+   * - ``redirect_hold_bank``
+     - BEQ, J, LOOPI and CALL behind a load that a DMA beat on its bank holds,
+       swept over 16 start offsets of the beat, DMA reads and writes
+   * - ``redirect_hold_overlap``
+     - BEQ, BNE, J and CALL behind a load that overlaps the store just before
+       it
+   * - ``redirect_hold_full``
+     - the same transfers behind a store that finds the store buffer full
+   * - ``redirect_hold_loop``
+     - LOOPI and LOOP setups on both levels behind either hold, and the
+       loop-end bundles of the new loops
+   * - ``redirect_hold_jr``
+     - JR and CALLR to a far target behind either hold, the return by J and
+       by JR on the link
+   * - ``redirect_chain``
+     - J to J to BEQ at three spacings with and without a hold in front, and
+       one-bundle self-loops of a post-modify load and of a store that fills
+       the buffer
+   * - ``redirect_sw_loop``
+     - a software loop whose branch shares its bundle with a load whose base
+       the bundle before writes. Every iteration of three bundles must take
+       five cycles
+   * - ``redirect_squash``
+     - a trap and a replay (load or sub-word store with a correctable word)
+       of an older bundle in the cycle in which a redirect would leave and in
+       the cycles in which a sent transfer waits. Both cases are counted and
+       must occur for both kinds of squash
+   * - ``redirect_irq_halt``
+     - an interrupt line and a halt request raised at each of 40 and 24
+       cycles of a loop whose transfer waits behind an overlap hold. Some
+       interrupt and some halt must be taken while a sent transfer waits
+   * - ``redirect_fetch_line``
+     - J from every syllable to targets one to eight bundles on, in the
+       transfer's own line, the next or the one after, and a backward branch
+       within one line, with and without a hold
+   * - ``redirect_reset``
+     - reset in a cycle in which a sent transfer waits (six runs, reset held
+       one to three cycles), then the run requested in the first cycle after
+       reset
+   * - ``redirect_upset``
+     - a flipped target PC and fall-through PC in R, and the flag set and
+       cleared in error. The first three must refetch, and every run must end
+       as the model does
+
+``dv/unit/fetch`` repeats its timed branch, nested loop and loop-body transfer
+runs with random E1 holds, which stop issue but not the redirect, and checks
+that the target issues exactly three cycles after the redirect or one cycle
+after the transfer, whichever is later.
+
 Replay and repair
 -----------------
 
@@ -554,6 +621,10 @@ directed test, so that the RTL is shown to follow the rule that replaced it.
    * - Without the PC check at C, an upset in the aligner count commits a
        wrong bundle.
      - ``review_loop_count_upset``.
+   * - A redirect flag whose set wins over the clear of an issue in the
+       same cycle outlives its bundle and drops the redirect of the next
+       transfer.
+     - Jumps to jumps, with and without a hold in front (``redirect_chain``).
    * - A replay hold that ends only at commit survives a trap of the
        replayed bundle.
      - Correctable error, then an uncorrectable one on the replayed bundle
