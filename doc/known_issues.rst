@@ -69,6 +69,16 @@ These fail and are listed in ``dv/tests/known_fail.list``:
   which has waited eight cycles ranks above injections and the internal
   repair clients, and its proof with upsets passes to depth 22. The program
   TCM arbiter does not have that rule yet.
+- ``replay_random_s2``. Its run 8 flips lane 14 of accumulator 0 while the
+  core is halted. The first reader after the resume (PC 0x07c8) is a complex
+  multiply without accumulate that replaces the even lanes, so the core
+  ignores the check result of lane 14 and replaces the lane. The model
+  checks all sixteen lanes of an accumulator that an operation reads, the
+  replaced lanes included, so it expects a correctable accumulator error, a
+  replay and their ELOG, ERRCNT and REPLAYS entries, which the core does not
+  make. The specification has to decide whether a
+  replaced lane counts as read. The test passed before only because its
+  random draws picked other lanes.
 
 Weaknesses found
 ----------------

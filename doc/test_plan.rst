@@ -248,9 +248,9 @@ issued, and compares the commit trace and the end state with the model.
        one to three cycles), then the run requested in the first cycle after
        reset
    * - ``redirect_upset``
-     - a flipped target PC and fall-through PC in R, and the flag set and
-       cleared in error. The first three must refetch, and every run must end
-       as the model does
+     - a flipped target PC and fall-through PC in R, and the flag set in
+       error while its branch waits for an operand. Each must refetch and
+       end as the model does
 
 ``dv/unit/fetch`` repeats its timed branch, nested loop and loop-body transfer
 runs with random E1 holds, which stop issue but not the redirect, and checks

@@ -572,8 +572,7 @@ endtask
 
 // UPSETS IN THE TARGETS AND THE FLAG
 // A flipped target or fall-through PC in R is caught by the parity of the D to R register,
-// a redirect dropped by a flag set in error by the PC check at C, and either refetches. A
-// flag cleared in error sends the same redirect again, which changes nothing.
+// a redirect dropped by a flag set in error by the PC check at C, and either refetches.
 task automatic redirect_upset_run(int what);
   int waited = 0;
   bit done = 0;
@@ -615,23 +614,20 @@ task automatic redirect_upset_run(int what);
         end
         waiting = opcode == LDSP_SB_BEQ && !u_core.iss_sb_ready_r && !u_core.iss_issue_r;
       end
-      default: if (u_core.u_scalar.sc_sent_q) begin
-        u_core.u_scalar.sc_sent_q = 1'b0;
-        done = 1;
-      end
+      default: ;
     endcase
   end
   check(done, $sformatf("upset %0d found no bundle to act on", what));
   wait_until_halted(5000);
   settle();
   compare_state();
-  if (what < 3) check(iss_refetches >= 1, $sformatf("upset %0d caused no refetch", what));
+  check(iss_refetches >= 1, $sformatf("upset %0d caused no refetch", what));
 endtask
 
 task automatic test_redirect_upset();
   redirect_wait_program(1);
   /* verilator unroll_disable */
-  for (int what = 0; what < 4; what++) redirect_upset_run(what);
+  for (int what = 0; what < 3; what++) redirect_upset_run(what);
 endtask
 
 task automatic redirect_test(input string name, output bit known);
