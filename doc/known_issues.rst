@@ -20,6 +20,13 @@ Targets not met or not measured
   from E1 flops and the bank grant, but the core has not been placed and
   timed again since. Clock tree synthesis, routing and hold repair have not
   been run, so ``make pnr`` does not pass.
+- The taken-transfer redirect now leaves R before issue and selects between
+  target PCs registered in D, so the E1 hold and the squash no longer reach
+  the program TCM address (a Yosys fan-out selection finds no path). The
+  program TCM still forms the even-bank row of a two-line read from the line
+  after that select, so one 10-bit increment remains between the R compare
+  and the macro address pins. Placement timing has not been run again on
+  this change.
 - The upset campaign has not reached 10,000 runs. ``make campaign`` ran 594
   runs drawn in proportion to the bits of each array and 60 runs drawn evenly
   over the arrays, on the design before the last merge of the replay, scrubber
@@ -56,6 +63,16 @@ These fail and are listed in ``dv/tests/known_fail.list``:
   program TCM raises its write event (``pt_poison_ev``) only when the merge
   read is uncorrectable, and the AXI port logs no write event for the
   program TCM, so the correctable read of the merge is not reported.
+- ``replay_random_s2``. Its run 8 flips lane 14 of accumulator 0 while the
+  core is halted. The first reader after the resume (PC 0x07c8) is a complex
+  multiply without accumulate that replaces the even lanes, so the core
+  ignores the check result of lane 14 and replaces the lane. The model
+  checks all sixteen lanes of an accumulator that an operation reads, the
+  replaced lanes included, so it expects a correctable accumulator error, a
+  replay and their ELOG, ERRCNT and REPLAYS entries, which the core does not
+  make. The specification has to decide whether a
+  replaced lane counts as read. The test passed before only because its
+  random draws picked other lanes.
 
 Weaknesses found
 ----------------
