@@ -563,6 +563,11 @@ operations every lane of b is lane ``lane[3:0]`` of ``vb``. For the complex
 operations every complex lane of b is complex lane ``lane[2:0]`` of ``vb`` and
 ``lane[3]`` is ignored.
 
+The complex operations write one lane of each pair and keep the other. CMULR
+and CMULI do not read the lanes they replace, so an error in such a lane is
+neither reported nor replayed, and the lane simply takes the new value. Every
+other MAC operation except VMUL and ACLR reads all sixteen lanes of ``acc``.
+
 Accumulation follows one overflow rule. Each lane sum (or difference) is
 computed exactly and then saturated to the signed 40-bit range, -2^39 to
 2^39 - 1. VMUL, CMULR and CMULI results always fit.

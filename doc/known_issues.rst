@@ -63,16 +63,6 @@ These fail and are listed in ``dv/tests/known_fail.list``:
   program TCM raises its write event (``pt_poison_ev``) only when the merge
   read is uncorrectable, and the AXI port logs no write event for the
   program TCM, so the correctable read of the merge is not reported.
-- ``replay_random_s2``. Its run 8 flips lane 14 of accumulator 0 while the
-  core is halted. The first reader after the resume (PC 0x07c8) is a complex
-  multiply without accumulate that replaces the even lanes, so the core
-  ignores the check result of lane 14 and replaces the lane. The model
-  checks all sixteen lanes of an accumulator that an operation reads, the
-  replaced lanes included, so it expects a correctable accumulator error, a
-  replay and their ELOG, ERRCNT and REPLAYS entries, which the core does not
-  make. The specification has to decide whether a
-  replaced lane counts as read. The test passed before only because its
-  random draws picked other lanes.
 
 Weaknesses found
 ----------------

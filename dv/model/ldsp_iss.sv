@@ -603,11 +603,13 @@ package ldsp_iss_pkg;
                index * 8 + g);
   endfunction
 
-  function automatic void note_acc_read(inout read_error_t e, input int index);
+  // CMULR and CMULI replace one lane of each pair without reading it.
+  function automatic void note_acc_read(inout read_error_t e, input int index, logic [5:0] opc);
     /* verilator unroll_disable */
     for (int l = 0; l < LDSP_LANES; l++)
-    note_error(e, 40, {25'h0, iss_acc_flip[index][l]}, LDSP_ARR_ACC, LDSP_SRC_OPERAND,
-               LDSP_SLOT_VM, index * 16 + l);
+    if (!(opc == LDSP_VM_CMULR && l % 2 == 0) && !(opc == LDSP_VM_CMULI && l % 2 == 1))
+      note_error(e, 40, {25'h0, iss_acc_flip[index][l]}, LDSP_ARR_ACC, LDSP_SRC_OPERAND,
+                 LDSP_SLOT_VM, index * 16 + l);
   endfunction
 
   function automatic void note_data_read(inout read_error_t e, input logic [15:0] addr, int bytes);
@@ -1026,7 +1028,7 @@ package ldsp_iss_pkg;
     if (va_reads_va(va_op)) note_vreg_read(err, int'(va[18:15]), LDSP_SLOT_VA);
     if (va_reads_vb(va_op)) note_vreg_read(err, int'(va[14:11]), LDSP_SLOT_VA);
     if (ls_op != 0 && ls_kind == LDSP_LS_VST) note_vreg_read(err, int'(rt[3:0]), LDSP_SLOT_LS);
-    if (vm_reads_acc(vm_op)) note_acc_read(err, int'(vm[22:21]));
+    if (vm_reads_acc(vm_op)) note_acc_read(err, int'(vm[22:21]), vm_op);
 
     // SCALAR SLOT
     sb_rd = sb[22:18];
