@@ -5,7 +5,9 @@ The architecture was reviewed against the requirements by working concrete
 cases through it. Every finding below has a failing case and a fix now in the
 specification. DR-1 to DR-12 came from the review of the first architecture,
 DR-13 to DR-18 from the review of the changes that followed, and DR-19 to
-DR-25 from the review of the replay, repair, scrubber and injection plan. The last
+DR-25 from the review of the replay, repair, scrubber and injection plan, and
+DR-26 to DR-34 from the review of the pipeline and arbiter changes made for
+64 MHz timing. The last
 column names the test or run that covers each one: a top-level test of
 ``dv/tests/ldsp_tests.list``, a unit testbench under ``dv/unit``, or a
 Murphi model, which also checks the rule that the fix replaced and finds the
@@ -235,4 +237,99 @@ failing case with it.
      - low
      - The drain and the DMA port each report up to two words per cycle in
        their own event slots, and every slot counts in ERRCNT.
-     - ``dv/unit/lsu`` for the drain. The DMA half is not built yet
+     - ``dv/unit/lsu`` for the drain, ``weak_dma_merge`` for a DMA beat
+   * - DR-26
+     - A load held in E1 because it overlaps an older store keeps requesting
+       its banks. The core access outranks the drain, so the store it waits
+       for never drains and the pipeline deadlocks.
+     - high
+     - The E1 request is masked by the registered overlap (overlap vector AND
+       entry still valid) and by a store finding no free entry. A bound
+       checker asserts that a committed head entry drains within 32 cycles.
+     - ``e1time_held_drain``, ``e1time_store_in_e1``, ``e1time_subword``, the
+       drain bound in ``ldsp_lsu_sva``
+   * - DR-27
+     - The address, bank set, rows, lanes, pointer and overlap vector
+       registered from R into E1 are unprotected, so one upset reads a wrong
+       word or commits a wrong pointer silently.
+     - high
+     - R generates two parity bits over the new E1 fields (one over the
+       overlap vector). A mismatch when the access leaves E1 flushes and
+       refetches like any parity error. A flipped store address is caught
+       before commit, so its entry is discarded and never drains.
+     - ``e1time_upset`` (overlap vector, address, pointer, read flag, bank
+       set of held loads, address of a held byte store)
+   * - DR-28
+     - Inputs of the address generator other than the base and the index
+       (increment, circular base and length, bit-reverse width) are read in R
+       but are not R consumers, so an access right after their producer uses
+       old values.
+     - high
+     - None needed. The increment is an immediate, and AM, AB and AL change
+       only through MTC, which serializes, so the access behind it is
+       refetched and reads the committed value. The instruction set states
+       this.
+     - ``e1time_circ_chain`` (MTC of AL0 right before a circular access),
+       ``e1time_indexed``, ``e1time_base_stall``
+   * - DR-29
+     - The redirect-sent flag can be set and cleared in one cycle and is not
+       cleared when R empties, so in a jump-to-jump chain the second redirect
+       is lost and the fall-through bundle commits.
+     - high
+     - The flag belongs to the bundle in R. It clears whenever R takes a new
+       bundle or a bubble, on a squash and at issue. A redirect refused by
+       the program TCM is kept by fetch until granted.
+     - ``redirect_chain``, ``redirect_squash``, checkers ``a_sent_cleared``
+       and ``a_redirect_once`` in ``ldsp_scalar_sva``, the pipeline model's
+       wrong-flag counterexample
+   * - DR-30
+     - The early redirect waits for the whole bundle's stall, so a branch
+       bundle whose load base was produced just before costs three cycles
+       instead of two.
+     - medium
+     - The redirect waits only for the operands of the branch slot
+       (``iss_sb_ready_r``). The squash is also taken off the redirect
+       request and wins in the fetch address select instead.
+     - ``redirect_sw_loop`` (a three-bundle software loop takes five cycles),
+       ``redirect_squash``
+   * - DR-31
+     - The target PCs that D prepares and the redirect flag are unprotected
+       control state, so an upset sends fetch down a wrong path that commits
+       silently.
+     - high
+     - The targets travel under the existing D-to-R parity bit. A wrong flag
+       leads to a bundle whose PC fails the successor check at C, which
+       already compares against the target carried with the bundle.
+     - ``redirect_upset``, ``review_loop_count_upset``. The case of a flag
+       cleared in error is argued, not tested
+   * - DR-32
+     - With the program TCM grant acknowledged one cycle late, a DMA request
+       still asserted in the cycle after its grant is granted twice,
+       duplicating one beat and losing another.
+     - medium
+     - None needed. Each AXI channel feeds its TCM port from a two-beat
+       queue, and the cycle after a grant presents the next beat, never the
+       granted one, so a channel still moves one beat per cycle. A refused
+       beat keeps its port unchanged, which a checker asserts.
+     - ``dv/unit/axi`` (256 beats in 256 cycles), ``dma_bursts``,
+       ``ptdma_redirects``, checkers in ``ldsp_axi_sva``
+   * - DR-33
+     - An overdue partial DMA write reserves its program TCM bank, and the
+       reservation also blocks its own read-modify-write, so the write
+       channel hangs.
+     - medium
+     - The reservation keeps other requesters' read-modify-writes off the
+       bank. The beat's own starts at its grant, and the reservation starts
+       only when the beat has waited eight cycles.
+     - ``ptdma_replay_storm`` (partial writes among injections and replays),
+       ``formal_ldsp_ptcm_arb_upsets``
+   * - DR-34
+     - The overdue program TCM DMA rank is said to copy the data TCM rule but
+       ranks the beat above every repair, which leaves the replay's own
+       repair, and so the replay bound, unstated.
+     - low
+     - The repair sequencer's repair ranks above the overdue beat, and the
+       DMA rewrite and scrubber fix repairs and injections below it. The DMA
+       wait bound is then 15 cycles, proved with upsets.
+     - ``formal_ldsp_ptcm_arb_upsets`` (depth 32), ``replay_ptcm_dma``,
+       ``ptdma_replay_storm``
