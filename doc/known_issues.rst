@@ -34,12 +34,22 @@ Targets not met or not measured
   top-level testbench's test process is about 18 MB of generated C++, because
   Verilator inlines every task call of the tests, so its C++ is compiled
   without optimization.
-- 45 of the 505 cover-point bins of ``make coverage`` are never hit, so tests
-  are missing for them. Most are meetings of a repair, an injection or a
-  scrubber read with another requester on one bank of either TCM, drain
-  poison, TREC overflow, a saturated error counter, interrupt lines 1 and 3
-  to 7, and some forwarding cases during an E1 hold. The coverage report lists
-  every line with a missed point.
+- One of the 500 cover-point bins of ``make coverage`` is never hit: an
+  error counter saturating, which takes 2^32 events, because ERRCNT can only
+  be cleared from APB. For the same reason the saturating branch of the
+  error counters is a missed line.
+- Two missed RTL lines are reached by no top-level test: a DMA beat of the
+  data TCM still waiting once it has waited eight cycles, and the second
+  entry of the repair sequencer. An aged beat ranks below only a hold and the
+  sequencer's repair, so one of them must arrive in exactly the cycle in
+  which the beat ages. The sequencer takes one word per replay, and a TCM
+  repair is granted within three cycles, so a second word never waits at top
+  level (``dv/unit/ctrl`` drives it with long grant delays).
+- One instance of the common FIFO takes a single entry in the whole
+  top-level suite, so its pointers never wrap there.
+- In a coverage run of this landing on a loaded machine, ``vec_readout`` and
+  ``scrub_dma_write`` ran past the 600 s limit that ``make coverage`` gives
+  each instrumented run, so the step failed and their data was lost.
 - The MAC unit testbench is not rebuilt for ``make coverage``, because its
   instrumented build takes longer than CI allows. The top-level tests reach
   99 to 100 % of the MAC files' lines and branches.

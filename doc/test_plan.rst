@@ -187,6 +187,32 @@ Top-level directed tests
    * - ``weak_ctrl_two``
      - two control words flipped in one cycle, twice. Each flip counts in
        ERRCNT
+   * - ``cover_irq_lines``
+     - every interrupt line taken alone with all eight enabled, then all
+       eight raised at once and each dropped once it has been taken, so the
+       lowest pending line must win every time
+   * - ``cover_index_forward``
+     - the index of LW, SW, VLD and VST, the base of an indexed LB and the
+       data of an indexed SW, each produced by an ALU operation, MUL, a load,
+       a post-modified pointer, VEXT, MFC and VRSUM at distances 1 to 4
+   * - ``cover_ptcm_inject``
+     - 64 injections into spare program words of both line banks while a loop
+       of four-slot bundles (VM NOPs among them) takes a branch in every pass
+       and DMA writes partial words and reads elsewhere in the program TCM
+   * - ``cover_ptcm_scrub``
+     - the program walk at INTERVAL 0 beside the same loop and DMA traffic,
+       with correctable words found by DMA reads and by the walk, all
+       rewritten clean and none raising ERRIRQ
+   * - ``cover_ptcm_redirect_wait``
+     - a taken branch in every pass while partial DMA writes stream into both
+       line banks and 300 injections are armed back to back, so that a
+       redirect which has waited three cycles is refused again
+   * - ``cover_axi_size``
+     - bursts of every type with ``awsize`` and ``arsize`` 4 to 7 into both
+       TCMs, which must act as size 3
+   * - ``cover_scrub_interval``
+     - a data walk at INTERVAL 0xffff, enabled again after a longer pause,
+       reads at once and then waits for the interval
 
 Still to write: every control register through MTC and MFC.
 
@@ -826,6 +852,22 @@ Cover points
 The cover points are covergroups in ``dv/bind/ldsp_cover.sv``, bound into
 the core, the issue stage and both TCM arbiters. Only the coverage build
 compiles them, and its report gives the hits of every bin.
+
+Two kinds of meeting cannot happen in this design, so they have no bin:
+
+* A core access and the repair of a replayed bundle's word on one data TCM
+  bank. The repair requests from t + 1 and is granted by t + 3, because only
+  a held bank ranks above it, while E1 stays empty from the squash at t until
+  the replayed bundle's access arrives at t + 5.
+* The program walk and a fetch, a DMA beat or a repair on one program TCM
+  bank. The walk presents its read only in a cycle in which none of them asks
+  for the program TCM, so it meets only a held bank. A temporary monitor on
+  the arbiter inputs counted 4,102 walk reads beside 42,157 cycles of fetch
+  requests and 1,258 cycles of DMA requests in ``cover_ptcm_scrub``, and the
+  walk never waited.
+
+The bin of a saturated error counter stays, although no test reaches it.
+ERRCNT can only be cleared from APB, so it saturates only after 2^32 events.
 
 Coverage
 --------

@@ -450,7 +450,8 @@ module ldsp_cover_dtcm (
     cp_inject_hold: coverpoint (inject & hold) != 0 {bins hit = {1'b1};}
     cp_core_drain: coverpoint (core & drain) != 0 {bins hit = {1'b1};}
     cp_core_dma: coverpoint (core & dma) != 0 {bins hit = {1'b1};}
-    cp_core_repair: coverpoint (core & repair) != 0 {bins hit = {1'b1};}
+    // No core and repair pair: the repair of a replayed bundle's word is granted by t + 3,
+    // and E1 stays empty from the squash at t until the replayed bundle arrives at t + 5.
     cp_core_scrub: coverpoint (core & scrub) != 0 {bins hit = {1'b1};}
     cp_core_hold: coverpoint (core & hold) != 0 {bins hit = {1'b1};}
     cp_drain_dma: coverpoint (drain & dma) != 0 {bins hit = {1'b1};}
@@ -509,17 +510,15 @@ module ldsp_cover_ptcm (
     cp_rmw_write: coverpoint rmw_write != 2'b00 {bins hit = {1'b1};}
     cp_redirect_dma: coverpoint (redirect & dma_hit) != 0 {bins hit = {1'b1};}
     cp_redirect_repair: coverpoint (redirect & rep_hit) != 0 {bins hit = {1'b1};}
-    cp_redirect_scrub: coverpoint (redirect & scr_hit) != 0 {bins hit = {1'b1};}
     cp_redirect_hold: coverpoint (redirect & hold) != 0 {bins hit = {1'b1};}
     cp_sequential_dma: coverpoint (seq_hit & dma_hit) != 0 {bins hit = {1'b1};}
     cp_sequential_repair: coverpoint (seq_hit & rep_hit) != 0 {bins hit = {1'b1};}
-    cp_sequential_scrub: coverpoint (seq_hit & scr_hit) != 0 {bins hit = {1'b1};}
     cp_sequential_hold: coverpoint (seq_hit & hold) != 0 {bins hit = {1'b1};}
     cp_dma_repair: coverpoint (dma_hit & rep_hit) != 0 {bins hit = {1'b1};}
-    cp_dma_scrub: coverpoint (dma_hit & scr_hit) != 0 {bins hit = {1'b1};}
     cp_dma_hold: coverpoint (dma_hit & hold) != 0 {bins hit = {1'b1};}
-    cp_repair_scrub: coverpoint (rep_hit & scr_hit) != 0 {bins hit = {1'b1};}
     cp_repair_hold: coverpoint (rep_hit & hold) != 0 {bins hit = {1'b1};}
+    // The walk presents its read only in a cycle in which no fetch, DMA beat or repair asks
+    // for the program TCM, so it meets nothing but a held bank.
     cp_scrub_hold: coverpoint (scr_hit & hold) != 0 {bins hit = {1'b1};}
   endgroup
 
