@@ -38,13 +38,10 @@ Targets not met or not measured
   error counter saturating, which takes 2^32 events, because ERRCNT can only
   be cleared from APB. For the same reason the saturating branch of the
   error counters is a missed line.
-- Two missed RTL lines are reached by no top-level test: a DMA beat of the
-  data TCM still waiting once it has waited eight cycles, and the second
-  entry of the repair sequencer. An aged beat ranks below only a hold and the
-  sequencer's repair, so one of them must arrive in exactly the cycle in
-  which the beat ages. The sequencer takes one word per replay, and a TCM
-  repair is granted within three cycles, so a second word never waits at top
-  level (``dv/unit/ctrl`` drives it with long grant delays).
+- The second entry of the repair sequencer is a missed line at top level.
+  The sequencer takes one word per replay, and a TCM repair is granted within
+  three cycles, so a second word never waits there (``dv/unit/ctrl`` drives
+  it with long grant delays).
 - One instance of the common FIFO takes a single entry in the whole
   top-level suite, so its pointers never wrap there.
 - In a coverage run of this landing on a loaded machine, ``vec_readout`` and

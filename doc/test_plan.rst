@@ -207,6 +207,11 @@ Top-level directed tests
      - a taken branch in every pass while partial DMA writes stream into both
        line banks and 300 injections are armed back to back, so that a
        redirect which has waited three cycles is refused again
+   * - ``cover_dtcm_aged_beat``
+     - byte stores that keep the store buffer full, a load, partial DMA
+       writes, DMA reads of 128 correctable words and 200 injections armed
+       back to back, all on data TCM bank 5, so that a DMA beat still waits
+       after eight cycles. Every word read by DMA ends rewritten clean
    * - ``cover_axi_size``
      - bursts of every type with ``awsize`` and ``arsize`` 4 to 7 into both
        TCMs, which must act as size 3

@@ -209,6 +209,68 @@ task automatic test_cover_ptcm_redirect_wait();
   inject_tell_model = 0;
 endtask
 
+// DATA TCM BEAT PAST ITS AGE LIMIT
+// Everything below meets on data TCM bank 5: byte stores that keep the store buffer full,
+// so drains are promoted, a load, partial DMA writes, single-beat DMA reads of correctable
+// words that ask for rewrites, and injections armed back to back. Each region has its own
+// rows, so the memory image stays exact.
+localparam int COVER_BANK_STORES = 'h4014;  // row 0x100, core stores and loads
+localparam int COVER_BANK_WRITES = 'h8010;  // row 0x200, partial DMA writes
+localparam int COVER_BANK_READS = 'h9010;  // rows 0x240 on, correctable words read by DMA
+localparam int COVER_BANK_SPARE = 'hc014;  // rows 0x300 on, injections
+
+task automatic test_cover_dtcm_aged_beat();
+  int top;
+  int back;
+  int words[$];
+  max_cycles = 1_000_000;
+  asm_prologue();
+  asm_li(1, 100000);
+  asm_li(2, COVER_BANK_STORES);
+  void'(asm_b1(asm_movi(5, 'h5a)));
+  top = asm_b2(asm_addi(1, 1, -1), asm_sb(5, 2, 0));
+  void'(asm_b2(asm_addi(5, 5, 1), asm_sb(5, 2, 64)));
+  void'(asm_b1(asm_lw(6, 2, 128)));
+  void'(asm_b1(asm_sb(5, 2, 193)));
+  back = asm_b1(asm_bne(1, 0, 0));
+  asm_patch(back, top);
+  asm_end();
+  dma_setup();
+  /* verilator unroll_disable */
+  for (int k = 0; k < 128; k++) begin
+    words.push_back((COVER_BANK_READS + 4 + 64 * k) / 4);
+    upset_dtcm(words[k], 39'h1 << (k % 39));
+  end
+  iss_check_on = 1;
+  inject_tell_model = 1;
+  start_core();
+  repeat (100) @(posedge clk);
+
+  /* verilator unroll_disable */
+  for (int burst = 0; burst < 2; burst++)
+  void'(axi_write(COVER_BANK_WRITES, 256, 3, AXI_FIXED, 0));
+  /* verilator unroll_disable */
+  for (int k = 0; k < 128; k++) void'(axi_read(COVER_BANK_READS + 64 * k, 1, 3, AXI_INCR));
+  apb_write(LDSP_APB_INJ_ARRAY, {28'h0, LDSP_ARR_DTCM});
+  apb_write(LDSP_APB_INJ_MASK0, 32'h8);
+  apb_write(LDSP_APB_INJ_MASK1, 32'h0);
+  /* verilator unroll_disable */
+  for (int k = 0; k < 200; k++) begin
+    apb_write(LDSP_APB_INJ_INDEX, COVER_BANK_SPARE + 64 * k);
+    apb_write(LDSP_APB_INJ_ARM, 32'h1);
+  end
+  inject_wait_fired("last injection");
+  axi_wait_idle();
+  apb_write(LDSP_APB_CTRL, 32'h2);
+  wait_until_halted(2000);
+  cover_stream_end("bank 5 under stores, DMA and injections");
+  inject_tell_model = 0;
+  read_data_now();
+  foreach (words[k])
+  check(dtcm_seen[words[k]] === dtcm_clean(words[k]),
+        $sformatf("data word %04h not rewritten after its DMA read", 4 * words[k]));
+endtask
+
 // The program walk at INTERVAL 0 beside the running program and DMA. Correctable words in the
 // DMA read area are found by DMA reads or by the walk, and those in the spare area by the
 // walk, so repairs of both clients meet the walk, fetches and partial writes.
@@ -321,6 +383,7 @@ task automatic cover_test(input string name, output bit known);
     "cover_ptcm_inject": test_cover_ptcm_inject();
     "cover_ptcm_scrub": test_cover_ptcm_scrub();
     "cover_ptcm_redirect_wait": test_cover_ptcm_redirect_wait();
+    "cover_dtcm_aged_beat": test_cover_dtcm_aged_beat();
     "cover_axi_size": test_cover_axi_size();
     "cover_scrub_interval": test_cover_scrub_interval();
     default: known = 0;
