@@ -34,9 +34,9 @@ Targets not met or not measured
   top-level testbench's test process is about 18 MB of generated C++, because
   Verilator inlines every task call of the tests, so its C++ is compiled
   without optimization.
-- One of the 500 cover-point bins of ``make coverage`` is never hit: an
-  error counter saturating, which takes 2^32 events, because ERRCNT can only
-  be cleared from APB. For the same reason the saturating branch of the
+- No top-level test reaches one of the 500 cover-point bins: an error
+  counter saturating, which takes 2^32 events, because ERRCNT can only be
+  cleared from APB. For the same reason the saturating branch of the
   error counters is a missed line.
 - The second entry of the repair sequencer is a missed line at top level.
   The sequencer takes one word per replay, and a TCM repair is granted within

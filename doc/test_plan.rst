@@ -196,9 +196,10 @@ Top-level directed tests
        data of an indexed SW, each produced by an ALU operation, MUL, a load,
        a post-modified pointer, VEXT, MFC and VRSUM at distances 1 to 4
    * - ``cover_ptcm_inject``
-     - 64 injections into spare program words of both line banks while a loop
-       of four-slot bundles (VM NOPs among them) takes a branch in every pass
-       and DMA writes partial words and reads elsewhere in the program TCM
+     - 112 injections into spare program words of both line banks while a
+       loop of four-slot bundles (VM NOPs among them) takes a branch in every
+       pass and DMA writes partial words and reads elsewhere in the program
+       TCM, the last 48 under two 256-beat partial-write bursts
    * - ``cover_ptcm_scrub``
      - the program walk at INTERVAL 0 beside the same loop and DMA traffic,
        with correctable words found by DMA reads and by the walk, all
