@@ -442,6 +442,7 @@ module ldsp_tb;
   `include "ldsp_tests_ptdma.svh"
   `include "ldsp_tests_weak2.svh"
   `include "ldsp_tests_redirect.svh"
+  `include "ldsp_tests_cover.svh"
 
   function automatic void prepare_memories(int seed);
     void'($urandom(seed));
@@ -471,6 +472,7 @@ module ldsp_tb;
     if (!known) ptdma_test(name, known);
     if (!known) weak2_test(name, known);
     if (!known) redirect_test(name, known);
+    if (!known) cover_test(name, known);
     if (!known) fail($sformatf("unknown test %s", name));
   endtask
 
