@@ -301,14 +301,21 @@ module ldsp_decode (
   wire [NWORDS-1:0] word_ue;
   wire [8*NWORDS-1:0] word_syn;
 
+  // Only the slot field of syllable 0 is taken from the corrected words, for
+  // the log. The bundle itself replays or traps on any error.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [LDSP_PWORD_W*NWORDS-1:0] corrected_words;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   genvar w;
   generate
     for (w = 0; w < NWORDS; w = w + 1) begin : g_word
-      // The corrected word is not used because the bundle traps on any error.
-      /* verilator lint_off UNUSEDSIGNAL */
       wire [LDSP_PWORD_W-1:0] corrected_data;
+      /* verilator lint_off UNUSEDSIGNAL */
       wire [LDSP_CHK64_W-1:0] corrected_check;
       /* verilator lint_on UNUSEDSIGNAL */
+
+      assign corrected_words[LDSP_PWORD_W*w+:LDSP_PWORD_W] = corrected_data;
 
       ldsp_secded_dec #(
           .K(LDSP_PWORD_W)
@@ -352,6 +359,10 @@ module ldsp_decode (
   // A trapping bundle is passed on with every slot empty, so nothing it holds
   // can redirect, stall or touch memory before it reaches C.
   wire quiet_d = illegal_d | ecc_found;
+
+  // The logged slot must not be the flipped bit itself.
+  wire [1:0] ecc_slot_d = fe_pc_d[2] ?
+      corrected_words[32+LDSP_SYL_SLOT_LO+:2] : corrected_words[LDSP_SYL_SLOT_LO+:2];
   wire [3:0] slot_live = slot_present & {4{!quiet_d}};
 
   // TRANSFER TARGETS
@@ -390,7 +401,7 @@ module ldsp_decode (
     ecc_ue,
     ecc_syn,
     ecc_addr,
-    fe_syl_d[LDSP_SYL_SLOT_HI:LDSP_SYL_SLOT_LO],
+    ecc_slot_d,
     srd_idx,
     srd_use & {slot_live[LDSP_SLOT_VA], {3{slot_live[LDSP_SLOT_LS]}}, {2{slot_live[LDSP_SLOT_SB]}}},
     srd_stage,
