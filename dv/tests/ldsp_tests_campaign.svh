@@ -128,21 +128,17 @@ task automatic campaign_scrub(logic [3:0] array, int word, bit by_scrubber, outp
   end
 endtask
 
-task automatic test_campaign(int seed);
-  int kind;
-  int kernel;
-  int pick;
-  logic [3:0] array;
-  int word;
-  int bit_index;
-  int at_cycle;
+// One upset at a given place and cycle, on the program and data of the seed.
+task automatic campaign_run(int seed, int kind, int pick, int word, int bit_index, int at_cycle);
+  int kernel = campaign_kernel(kind);
+  logic [3:0] array = campaign_table[pick].array;
   int limit;
-  bit even = $test$plusargs("CAMPAIGN_EVEN");
   bit ended = 0;
   bit hang = 0;
   bit found = 0;
+  bit read_in_run = 0;
+  bit late = 0;
   int data_errors = 0;
-  int log_before;
   logic [31:0] count;
   logic [31:0] trec;
   string location;
@@ -151,15 +147,6 @@ task automatic test_campaign(int seed);
   longint run_start;
   longint run_cycles;
 
-  campaign_build_table();
-  void'($urandom(seed * 104729 + 17));
-  kind = $urandom_range(3);
-  kernel = campaign_kernel(kind);
-  pick = campaign_draw_array(even);
-  array = campaign_table[pick].array;
-  word = $urandom_range(campaign_table[pick].words - 1);
-  bit_index = $urandom_range(campaign_table[pick].width - 1);
-  at_cycle = $urandom_range(20, campaign_length[kind]);
   case (array)
     LDSP_ARR_VRF: location = $sformatf("v%0d.granule%0d", word / 8, word % 8);
     LDSP_ARR_ACC: location = $sformatf("a%0d.lane%0d", word / 16, word % 16);
@@ -178,6 +165,7 @@ task automatic test_campaign(int seed);
   started = cycle;
   run_start = cycle;
   while (cycle - started < at_cycle && !halted) @(posedge clk);
+  late = halted;
   case (array)
     LDSP_ARR_PIPE: upset_parity(campaign_parity[word]);
     LDSP_ARR_CTRL: begin
@@ -190,6 +178,7 @@ task automatic test_campaign(int seed);
       campaign_pause(ended);
       campaign_flip(array, word, bit_index);
       if (!ended) start_core();
+      late = late || ended;
     end
   endcase
 
@@ -202,7 +191,7 @@ task automatic test_campaign(int seed);
   settle();
 
   // a last read of a TCM word that nothing read, then the end state and kernel outputs
-  log_before = test_errors;
+  read_in_run = iss_errcnt[array] != 0;
   if (!hang && (array == LDSP_ARR_PTCM || array == LDSP_ARR_DTCM))
     campaign_scrub(array, word, seed % 10 == 0, found);
   data_errors = iss_check_errors;
@@ -211,7 +200,6 @@ task automatic test_campaign(int seed);
     compare_state();
     if (kernel != KERNEL_RANDOM && iss_trec_info == 0 && !fatal) check_outputs(kernel);
     data_errors += test_errors - previous;
-    log_before += test_errors - previous;
   end
 
   if (!hang) begin
@@ -224,9 +212,6 @@ task automatic test_campaign(int seed);
           logic [31:0] info;
           read_apb(LDSP_APB_ELOG_INFO, info);
           check(info[7:4] == logged && !info[2], $sformatf("upset logged as %08h", info));
-          if (array == LDSP_ARR_PIPE)
-            check(iss_refetches == 1, $sformatf("%0d refetches for one parity upset",
-                                                iss_refetches));
           if (array == LDSP_ARR_CTRL)
             check(info[23:16] == flip_syndrome(32, 72'h1 << bit_index),
                   $sformatf("control word syndrome %02h", info[23:16]));
@@ -234,23 +219,44 @@ task automatic test_campaign(int seed);
         /* verilator unroll_disable */
         for (int a = 0; a < LDSP_NARRAYS; a++)
         if (a != int'(logged)) apb_expect(LDSP_APB_ERRCNT0 + 12'(4 * a), iss_errcnt[a]);
+        apb_expect(LDSP_APB_TREC_INFO, iss_trec_info);
+
+        // Every committed control word is checked in every cycle, so its upset is always
+        // found. Only a fetched word replays, and only a parity or PC check refetches.
+        if (array == LDSP_ARR_CTRL) check(count == 1, "control word upset never logged");
+        check(iss_replay_marks <= ((array == LDSP_ARR_FBUF) ? count : 0),
+              $sformatf("%0d replays for one upset", iss_replay_marks));
+        if (array == LDSP_ARR_PIPE)
+          check(iss_refetches == count, $sformatf("%0d refetches for one parity upset",
+                                                  iss_refetches));
+        else
+          check(iss_refetches <= ((array == LDSP_ARR_CTRL) ? 1 : 0),
+                $sformatf("%0d refetches for one upset", iss_refetches));
         found = count == 1;
+        read_in_run = found;
       end
       default: begin
         expect_model_log("campaign");
+        check(iss_replay_marks <= 1 && iss_refetches == 0,
+              $sformatf("%0d replays and %0d refetches for one upset", iss_replay_marks,
+                        iss_refetches));
         found = found || iss_errcnt[array] != 0;
       end
     endcase
   end
   read_apb(LDSP_APB_TREC_INFO, trec);
 
-  // classification
+  // CLASSIFICATION
+  // A run counts as corrected only when the program itself read the upset word. A TCM word
+  // found only by the closing scrubber pass or DMA read is swept. Any failed check that is
+  // not a data difference, from the start of the run on, is a log or check failure.
   if (hang) outcome = "hang";
   else if (data_errors != 0) outcome = "silent";
-  else if (test_errors != log_before) outcome = "log";
+  else if (test_errors + u_apb.errors != 0) outcome = "log";
   else if (trec[0] || fatal) outcome = "trapped";
-  else if (found) outcome = "corrected";
-  else if (ended && array != LDSP_ARR_PTCM && array != LDSP_ARR_DTCM) outcome = "late";
+  else if (found && read_in_run) outcome = "corrected";
+  else if (found) outcome = "swept";
+  else if (late && array != LDSP_ARR_PTCM && array != LDSP_ARR_DTCM) outcome = "late";
   else outcome = "overwritten";
   $display("CAMPAIGN seed=%0d kernel=%s array=%s location=%s bit=%0d cycle=%0d run=%0d class=%s",
            seed, campaign_kernel_name[kind], campaign_table[pick].name, location, bit_index,
@@ -259,12 +265,41 @@ task automatic test_campaign(int seed);
   inject_tell_model = 0;
 endtask
 
+// The seed draws the kernel, the array, the word, the bit and the cycle, in this order.
+task automatic campaign_draw(int seed, output int kind, output int pick, output int word,
+                             output int bit_index, output int at_cycle);
+  void'($urandom(seed * 104729 + 17));
+  kind = $urandom_range(3);
+  pick = campaign_draw_array($test$plusargs("CAMPAIGN_EVEN"));
+  word = $urandom_range(campaign_table[pick].words - 1);
+  bit_index = $urandom_range(campaign_table[pick].width - 1);
+  at_cycle = $urandom_range(20, campaign_length[kind]);
+endtask
+
+// CAMPAIGN FINDINGS
+// A failing seed of the full campaign is kept here as a named test with its draw spelled
+// out, as seed, kernel, array, word, bit and cycle.
+function automatic bit campaign_case(string name, output int seed, output int kind,
+                                     output int pick, output int word, output int bit_index,
+                                     output int at_cycle);
+  case (name)
+    default: return 0;
+  endcase
+endfunction
+
 task automatic campaign_test(input string name, output bit known);
-  int seed;
-  known = 0;
-  if (name.len() < 11 || name.substr(0, 9) != "campaign_s") return;
-  seed = name.substr(10, name.len() - 1).atoi();
-  if (seed <= 0) return;
-  known = 1;
-  test_campaign(seed);
+  int seed = 0;
+  int kind;
+  int pick;
+  int word;
+  int bit_index;
+  int at_cycle;
+  campaign_build_table();
+  known = campaign_case(name, seed, kind, pick, word, bit_index, at_cycle);
+  if (!known && name.len() >= 11 && name.substr(0, 9) == "campaign_s") begin
+    seed = name.substr(10, name.len() - 1).atoi();
+    known = seed > 0;
+    if (known) campaign_draw(seed, kind, pick, word, bit_index, at_cycle);
+  end
+  if (known) campaign_run(seed, kind, pick, word, bit_index, at_cycle);
 endtask
