@@ -18,13 +18,12 @@ Targets not met or not measured
   unit and the proposed RTL fixes are in ``doc/timing.rst``. No RTL change
   for timing has been made yet. Clock tree synthesis, routing and hold repair
   have not been run, so ``make pnr`` does not pass.
-- The upset campaign has not reached 10,000 runs. ``make campaign`` ran 594
-  runs drawn in proportion to the bits of each array and 60 runs drawn evenly
-  over the arrays, on the design before the last merge of the replay, scrubber
-  and injection branches. None was silent, hung or trapped. Of the
-  proportional runs 584 ended corrected, logged and identical to the model and
-  10 had their upset overwritten before any read. The even runs gave 48 and
-  12.
+- The upset campaign misses its target. Of 10,000 runs (``make campaign``,
+  seeds 1 to 10,000) the program read the upset word in 359, and 356 of them
+  ended corrected, logged and identical to the model, which is 99.16 %
+  against 99.5 %. The other three ended with the right data and a log that
+  differs from the model (``campaign_fetch_slot`` and ``campaign_acc_lane``
+  below). None was silent, trapped or hung.
 - The gate-level check that the synthesized netlist leaves reset with every
   control output known has not been run.
 - ``make ci`` takes longer than the half hour it aims at. Lint, elaboration,
@@ -54,6 +53,21 @@ These fail and are listed in ``dv/tests/known_fail.list``:
   written byte and clean check bits, but no event is logged, because a
   read-modify-write of the drain or of a partial DMA write corrects a
   correctable word without reporting it.
+- ``campaign_fetch_slot``. A correctable flip in the slot field (bit 30) of
+  the only syllable of a store bundle is corrected, and the bundle replays and
+  commits as the model predicts, but ELOG_INFO names slot 3 (VA) instead of
+  slot 1 (LS), which is the slot field of the syllable before correction.
+  Found by seed 5308 of the upset campaign, and a flip of bit 29 by seed 5748
+  gives the same.
+- ``campaign_acc_lane``. Lane 10 of a3 is flipped and the next bundle on a3
+  (at 0x090c) holds a CMULR, which writes the even lanes. The model counts
+  every MAC operation other than VMUL and ACLR as a read of all sixteen lanes
+  and predicts a replay and an OPERAND event. The design logs nothing and
+  ends with the same data, so it did not read the lane that the CMULR
+  overwrites. The instruction set does not say which lanes the R and I
+  operations read, so the specification must decide it first. Found by seed
+  7552 of the upset campaign, and again by seed 20,028 of its even draw (a
+  CMULR over lane 10 of a2).
 - ``formal_ldsp_ptcm_arb_upsets`` (``make formal``). With upsets the DMA wait
   on a program TCM bank is not bounded by 16 cycles. The proof finds a DMA
   read beat that waits behind two replays nine cycles apart, each keeping DMA
@@ -83,6 +97,22 @@ Weaknesses found
   parity checks of those two slots are qualified by the slot's own valid
   bit, so such a flip reaches no check, changes nothing and logs nothing.
   ``upset_parity`` behaves the same way.
+- The upset campaign never flips a data bit of a parity-covered register. It
+  inverts the parity bit, which a check sees the same way, but a missing
+  check then shows as an overwritten upset rather than a silent one. The
+  specification gives no width for these registers, so the proportional
+  draw weights each as one bit and the 10,000 runs hit none of them.
+- The campaign draws the upset cycle of a random program from its first 700
+  cycles, while the programs run 1,000 to 1,500 cycles up to their halt, so
+  their later part gets no upset.
+- The campaign flips register files and TCM words only while the core is
+  halted between bundles, so it has no upset that races a read in flight.
+- Of the 30 campaign upsets in the store buffer, 28 found an empty entry or
+  an unused data word. The campaign barely exercises the correction of a
+  drained entry.
+- The reference model clears the upset of every lane of an accumulator that
+  a bundle writes, also for the R and I operations, which keep half of the
+  lanes.
 - A reset edge inside the setup window of an SRAM macro, in the cycle in which
   a read-modify-write writes, can leave that word undefined. Outside that
   window the write is abandoned and the word keeps its old value, as the

@@ -42,7 +42,7 @@ Status
      - FIR MAC-slot use, DMA wait and throughput, branch penalty, issue
        rate and the cost of a correctable error on each kind of read
    * - Upset campaign
-     - written, ``make campaign`` outside CI and 100 fixed seeds in
+     - 10,000 runs by ``make campaign`` outside CI, and 100 fixed seeds in
        ``make test``
    * - Murphi models
      - ``model/ldsp_bankword.m`` and ``model/ldsp_pipeline.m``, run by
@@ -387,11 +387,74 @@ Upset campaign
 
 Each run (test ``campaign_s<seed>``) runs the FIR, the radix-4 FFT, the dot
 products or a random program, and flips one bit at a random cycle. The seed
-draws the kernel, the array in proportion to its bits, the word, the bit and
-the cycle. Every program ends with a sweep that stores every scalar and
-vector register and reads out every accumulator. A TCM word that nothing read
-by then is read once more, by a scrubber pass on every tenth seed and by a
-DMA read on the others, so every upset is either read or overwritten.
+draws the kernel, the array, the word, the bit and the cycle. The array is
+drawn in proportion to its bits:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 16 16 18
+
+   * - Array
+     - Words
+     - Bits a word
+     - Bits
+     - Share
+   * - DTCM
+     - 16 banks of 1,024
+     - 39
+     - 638,976
+     - 67.43 %
+   * - PTCM
+     - 4,096
+     - 72
+     - 294,912
+     - 31.12 %
+   * - VRF
+     - 16 registers of 8 granules
+     - 39
+     - 4,992
+     - 0.53 %
+   * - STBUF
+     - 8 entries of 9 data words and an address and mask word
+     - 39
+     - 3,120
+     - 0.33 %
+   * - ACC
+     - 4 accumulators of 16 lanes
+     - 47
+     - 3,008
+     - 0.32 %
+   * - SRF
+     - 32
+     - 39
+     - 1,248
+     - 0.13 %
+   * - CTRL
+     - 17 control registers, SCRATCH and the committed PC
+     - 39
+     - 741
+     - 0.08 %
+   * - FBUF
+     - 4 lines of 2 words
+     - 72
+     - 576
+     - 0.06 %
+   * - PIPE
+     - 21 parity registers
+     - 1
+     - 21
+     - 0.002 %
+
+The specification gives no width for the registers that parity covers or for
+the store-buffer address and mask word, so a PIPE upset counts as one bit per
+register and the address and mask word as 39 bits. The cycle is drawn from 20
+to the length of the kernel up to its closing sweep: 4,100 cycles for the
+FIR, 480 for the FFT and 700 for the dot products and the random programs.
+
+Every program ends with a sweep that stores every scalar and vector register
+and reads out every accumulator. A TCM word that nothing read by then is read
+once more, by a scrubber pass on every tenth seed and by a DMA read on the
+others, so every upset is either read or overwritten.
 
 The upsets use the backdoor tasks of ``dv/tb/ldsp_upset.svh``. Register
 files and TCM words are flipped while the core is halted for a moment by
@@ -401,20 +464,182 @@ are flipped while the core runs. The fetch buffer and the store buffer are
 reached through the APB injection instead, because the testbench has no
 backdoor path into them.
 
+For the register files and the TCMs the class follows from the model, which
+is told of the flip, and from TREC, ELOG and every ERRCNT read over APB
+against the model. The model is not told of a PIPE, CTRL, FBUF or STBUF
+upset, so there the design's own counter decides whether the upset was found.
+It must then hold at most one event, logged under the right array with UE
+clear, with every other counter and TREC as the model predicts. A control
+word upset must always be logged, because every committed control word is
+checked in every cycle. A parity upset refetches once for each event, a
+fetch-buffer upset replays at most once, and no other upset replays or
+refetches. For the register files and TCMs a run may replay at most once and
+never refetches.
+
 A run is classed as:
 
-* corrected: the end state and the kernel outputs match, and the log and
-  counters show the correction as predicted
+* corrected: the program read the upset word, the end state and the kernel
+  outputs match, and the log and counters show the correction as predicted
+* swept: a TCM word that the program never read was found and corrected by
+  the closing scrubber pass or DMA read, with the log as predicted
 * trapped: a precise ECC trap or the fatal halt, with the end state and log
   as the model predicts
-* overwritten: nothing logged and the end state matches (reported apart)
+* overwritten: the word was rewritten before any read, nothing was logged
+  and the end state matches
+* late: the program had ended before the flip, so nothing read it
 * silent: a commit, end-state or kernel-output difference
-* log: the result matches but the log or counters differ
+* log: the result matches but the log, the counters, the replay or refetch
+  count or another check of the run differs
 * hang: the core does not halt within the run's watchdog
+* crash: no class was printed, or the test did not end with PASS after it
 
-``make campaign`` (``dv/scripts/campaign.sh``, RUNS and FIRST) runs the
-seeds in parallel and prints the counts per array. Seeds 1 to 100 are in
-``make test``.
+Only corrected runs count towards the requirement's 99.5 %. Swept, overwritten
+and late runs are left out of the runs whose upset was read, because the
+program never read the word.
+
+``make campaign`` (``dv/scripts/campaign.sh``, RUNS, FIRST and JOBS) builds
+its own testbench in the ``campaign`` folder of BUILD, runs the seeds in
+parallel and prints the counts per array. The test coroutines in that build
+hold every inlined test task and are compiled without optimization, and the
+design, checkers and model with -O2. Seeds 1 to 100 are in ``make test``.
+A seed that fails is kept there as a named test with its draw spelled out
+(``campaign_fetch_slot`` and ``campaign_acc_lane``).
+
+We ran seeds 1 to 10,000 with ``make campaign RUNS=10000 FIRST=1 JOBS=3`` on
+revision ed20337, which is d609175 with the campaign script and test as
+described here. The runs took 85 minutes at three in parallel. The draw gave
+each array its share of the runs within the expected spread, and no run hit
+a parity register.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 10 12 10 10 13 9 8 8 8
+
+   * - Array
+     - Runs
+     - Corrected
+     - Swept
+     - Trapped
+     - Overwritten
+     - Silent
+     - Log
+     - Hang
+     - Crash
+   * - DTCM
+     - 6,734
+     - 95
+     - 6,524
+     - 0
+     - 115
+     - 0
+     - 0
+     - 0
+     - 0
+   * - PTCM
+     - 3,127
+     - 168
+     - 2,957
+     - 0
+     - 0
+     - 0
+     - 2
+     - 0
+     - 0
+   * - VRF
+     - 54
+     - 41
+     - 0
+     - 0
+     - 13
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ACC
+     - 31
+     - 28
+     - 0
+     - 0
+     - 2
+     - 0
+     - 1
+     - 0
+     - 0
+   * - STBUF
+     - 30
+     - 2
+     - 0
+     - 0
+     - 28
+     - 0
+     - 0
+     - 0
+     - 0
+   * - SRF
+     - 9
+     - 8
+     - 0
+     - 0
+     - 1
+     - 0
+     - 0
+     - 0
+     - 0
+   * - CTRL
+     - 8
+     - 8
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - FBUF
+     - 7
+     - 6
+     - 0
+     - 0
+     - 1
+     - 0
+     - 0
+     - 0
+     - 0
+   * - PIPE
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - All
+     - 10,000
+     - 356
+     - 9,481
+     - 0
+     - 160
+     - 0
+     - 3
+     - 0
+     - 0
+
+No run was late. The program read the upset word in 359 runs, and 356 of
+them ended corrected, which is 99.16 % against the required 99.5 %. The three
+others ended with the right data and a log that differs from the model
+(``campaign_fetch_slot`` and ``campaign_acc_lane`` in the known issues).
+Counting the words that only the closing read found as read, 9,837 of 9,840
+runs ended corrected (99.97 %). No run was silent, trapped or hung.
+
+Because the proportional draw leaves the small arrays with few runs, we also
+ran 600 runs drawn evenly over the arrays (``dv/scripts/campaign.sh 600 20001
+even``, seeds 20,001 to 20,600, same revision). They gave 342 corrected, 125
+swept, 132 overwritten and one log run, and none silent, trapped or hung. The
+65 PIPE runs gave 52 corrected and 13 overwritten, and 73 of the 75 STBUF runs
+were overwritten. The log run (seed 20,028) is an accumulator flip of the
+same kind as ``campaign_acc_lane``.
 
 The store-buffer flags are triplicated in ``ldsp_tmr_reg``. The netlist
 check in ``dv/unit/tmr`` synthesizes the store buffer, confirms three

@@ -277,15 +277,23 @@ task automatic campaign_draw(int seed, output int kind, output int pick, output 
 endtask
 
 // CAMPAIGN FINDINGS
-// A failing seed of the full campaign is kept here as a named test with its draw spelled
-// out, as seed, kernel, array, word, bit and cycle.
-function automatic bit campaign_case(string name, output int seed, output int kind,
-                                     output int pick, output int word, output int bit_index,
-                                     output int at_cycle);
-  case (name)
-    default: return 0;
-  endcase
-endfunction
+// A failing seed of the full campaign is kept as a named test with its draw spelled out.
+typedef struct {
+  string name;
+  int seed;
+  int kind;
+  int pick;
+  int word;
+  int bit_index;
+  int at_cycle;
+} campaign_case_t;
+
+campaign_case_t campaign_cases[$] = '{
+    // flip in the slot field of a sweep store's only syllable
+    '{"campaign_fetch_slot", 5308, 2, 0, 89, 30, 653},
+    // flip in an even accumulator lane ahead of a CMULR, which overwrites it
+    '{"campaign_acc_lane", 7552, 3, 5, 58, 17, 636}
+};
 
 task automatic campaign_test(input string name, output bit known);
   int seed = 0;
@@ -295,7 +303,17 @@ task automatic campaign_test(input string name, output bit known);
   int bit_index;
   int at_cycle;
   campaign_build_table();
-  known = campaign_case(name, seed, kind, pick, word, bit_index, at_cycle);
+  known = 0;
+  foreach (campaign_cases[i])
+  if (campaign_cases[i].name == name) begin
+    known = 1;
+    seed = campaign_cases[i].seed;
+    kind = campaign_cases[i].kind;
+    pick = campaign_cases[i].pick;
+    word = campaign_cases[i].word;
+    bit_index = campaign_cases[i].bit_index;
+    at_cycle = campaign_cases[i].at_cycle;
+  end
   if (!known && name.len() >= 11 && name.substr(0, 9) == "campaign_s") begin
     seed = name.substr(10, name.len() - 1).atoi();
     known = seed > 0;
