@@ -27,13 +27,16 @@ Targets not met or not measured
   after that select, so one 10-bit increment remains between the R compare
   and the macro address pins. Placement timing has not been run again on
   this change.
-- The upset campaign has not reached 10,000 runs. ``make campaign`` ran 594
-  runs drawn in proportion to the bits of each array and 60 runs drawn evenly
-  over the arrays, on the design before the last merge of the replay, scrubber
-  and injection branches. None was silent, hung or trapped. Of the
-  proportional runs 584 ended corrected, logged and identical to the model and
-  10 had their upset overwritten before any read. The even runs gave 48 and
-  12.
+- The upset campaign misses its target. Of 10,000 runs (``make campaign``,
+  seeds 1 to 10,000) the program read the upset word in 359, and 356 of them
+  ended corrected, logged and identical to the model, which is 99.16 %
+  against 99.5 %. The other three ended with the right data and a log that
+  differs from the model (``campaign_fetch_slot`` and ``campaign_acc_lane``).
+  None was silent, trapped or hung. Both causes are fixed since: a fetch
+  error logs the slot of the corrected syllable, and the instruction set now
+  states that CMULR and CMULI do not read the lanes they replace, which the
+  model follows. The two seeds pass as named tests, but the 10,000 runs have
+  not been repeated on the fixed design.
 - The gate-level check that the synthesized netlist leaves reset with every
   control output known has not been run.
 - ``make ci`` takes longer than the half hour it aims at. Lint, elaboration,
@@ -84,6 +87,22 @@ Weaknesses found
   parity checks of those two slots are qualified by the slot's own valid
   bit, so such a flip reaches no check, changes nothing and logs nothing.
   ``upset_parity`` behaves the same way.
+- The upset campaign never flips a data bit of a parity-covered register. It
+  inverts the parity bit, which a check sees the same way, but a missing
+  check then shows as an overwritten upset rather than a silent one. The
+  specification gives no width for these registers, so the proportional
+  draw weights each as one bit and the 10,000 runs hit none of them.
+- The campaign draws the upset cycle of a random program from its first 700
+  cycles, while the programs run 1,000 to 1,500 cycles up to their halt, so
+  their later part gets no upset.
+- The campaign flips register files and TCM words only while the core is
+  halted between bundles, so it has no upset that races a read in flight.
+- Of the 30 campaign upsets in the store buffer, 28 found an empty entry or
+  an unused data word. The campaign barely exercises the correction of a
+  drained entry.
+- The reference model clears the upset of every lane of an accumulator that
+  a bundle writes, also for the R and I operations, which keep half of the
+  lanes.
 - A reset edge inside the setup window of an SRAM macro, in the cycle in which
   a read-modify-write writes, can leave that word undefined. Outside that
   window the write is abandoned and the word keeps its old value, as the
