@@ -49,13 +49,7 @@ Targets not met or not measured
 Failing tests
 -------------
 
-These fail and are listed in ``dv/tests/known_fail.list``:
-
-- ``weak_ptcm_merge_fix``. A partial DMA write to a program word that holds
-  a single flip writes the merged word corrected, but logs nothing. The
-  program TCM raises its write event (``pt_poison_ev``) only when the merge
-  read is uncorrectable, and the AXI port logs no write event for the
-  program TCM, so the correctable read of the merge is not reported.
+No test fails at present, and ``dv/tests/known_fail.list`` is empty.
 
 Weaknesses found
 ----------------

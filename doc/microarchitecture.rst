@@ -350,6 +350,16 @@ A DMA read is granted only while the rewrite FIFO has room for a finding of
 its own and of every DMA read still in the pipe. A scrub read is not granted
 while the fix FIFO holds an entry. Neither FIFO ever drops a finding.
 
+The merge of a partial DMA write reports its read from the second stage,
+as ``pt_fix_ev`` when the word was correctable and written corrected, or as
+``pt_poison_ev`` when it was uncorrectable and written as poison. Both share
+``pt_poison_addr`` (byte address) and ``pt_poison_syn``. Error control logs
+either one in a single slot with array PTCM and source DMA, and raises the
+error interrupt for the poisoned word only. Only one merge is in the pipe's
+second stage per cycle, so the two events never meet and none is dropped.
+The AXI port logs no write event for the program TCM, and each merge finding
+is therefore logged once.
+
 A DMA beat that has waited eight cycles is overdue. It keeps both banks free
 of new injections and rewrite or fix repairs while it waits, because one on
 the other bank would still delay the replay fetch that ranks above the beat.

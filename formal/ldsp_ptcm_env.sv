@@ -31,6 +31,7 @@ module ldsp_ptcm_env (
   logic         pt_dma_ue;
   logic [  7:0] pt_dma_syn;
   logic         pt_poison_ev;
+  logic         pt_fix_ev;
   logic [ 14:0] pt_poison_addr;
   logic [  7:0] pt_poison_syn;
   logic         pt_rp_gnt;

@@ -41,8 +41,9 @@ module ldsp_errctl (
     input wire [63:0] dt_rmw_addr,
     input wire [27:0] dt_rmw_syn,
 
-    // PROGRAM TCM DMA POISON
+    // PROGRAM TCM READ-MODIFY-WRITES OF PARTIAL DMA WRITES
     input wire        pt_poison_ev,
+    input wire        pt_fix_ev,
     input wire [14:0] pt_poison_addr,
     input wire [ 7:0] pt_poison_syn,
 
@@ -129,7 +130,7 @@ module ldsp_errctl (
     cm_fatal_ev,
     scr_ev_valid,
     ls_sb_err_ev,
-    pt_poison_ev,
+    pt_poison_ev || pt_fix_ev,
     dt_rmw_ev[1:0],
     dt_rmw_ev[3:2],
     axi_err2_valid,
@@ -191,7 +192,7 @@ module ldsp_errctl (
     },
     {
       1'b0,
-      1'b1,
+      pt_poison_ev,
       LDSP_ARR_PTCM,
       LDSP_SRC_DMA,
       LDSP_SLOT_SB,

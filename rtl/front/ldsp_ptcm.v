@@ -28,8 +28,9 @@ module ldsp_ptcm (
     output wire        pt_dma_ue,
     output wire [ 7:0] pt_dma_syn,
 
-    // POISONED READ-MODIFY-WRITE
-    output wire        pt_poison_ev,
+    // READ-MODIFY-WRITE EVENTS OF PARTIAL DMA WRITES
+    output wire        pt_poison_ev,    // read uncorrectable, word poisoned
+    output wire        pt_fix_ev,       // read correctable, word corrected
     output wire [14:0] pt_poison_addr,  // byte address
     output wire [ 7:0] pt_poison_syn,
 
@@ -491,7 +492,11 @@ module ldsp_ptcm (
   assign pt_dma_ue = s2_dma && s2_read && read_ue;
   assign pt_dma_syn = s2_read ? read_syn : {CheckW{1'b0}};
 
+  // MERGE EVENTS
+  // Only one merge is in stage 2 at a time, so the two events share the
+  // address and syndrome and never come in the same cycle.
   assign pt_poison_ev = s2_v_q && (s2_op_q == OpDmaMerge) && read_ue;
+  assign pt_fix_ev = s2_v_q && (s2_op_q == OpDmaMerge) && read_ce;
   assign pt_poison_addr = {s2_addr_q, 3'b000};
   assign pt_poison_syn = read_syn;
 

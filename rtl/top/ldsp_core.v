@@ -502,6 +502,7 @@ module ldsp_core #(
 
   // PROGRAM TCM AND FETCH
   wire          pt_poison_ev;
+  wire          pt_fix_ev;
   wire [  14:0] pt_poison_addr;
   wire [   7:0] pt_poison_syn;
   wire          fe_replay_f1;
@@ -534,6 +535,7 @@ module ldsp_core #(
       .pt_dma_ue     (pt_dma_ue),
       .pt_dma_syn    (pt_dma_syn),
       .pt_poison_ev  (pt_poison_ev),
+      .pt_fix_ev     (pt_fix_ev),
       .pt_poison_addr(pt_poison_addr),
       .pt_poison_syn (pt_poison_syn),
       .rp_pt_req     (rp_pt_req),
@@ -1322,6 +1324,7 @@ module ldsp_core #(
       .dt_rmw_addr   (dt_rmw_addr),
       .dt_rmw_syn    (dt_rmw_syn),
       .pt_poison_ev  (pt_poison_ev),
+      .pt_fix_ev     (pt_fix_ev),
       .pt_poison_addr(pt_poison_addr),
       .pt_poison_syn (pt_poison_syn),
       .ls_sb_err_ev  (ls_sb_err_ev),
