@@ -20,6 +20,13 @@ Targets not met or not measured
   from E1 flops and the bank grant, but the core has not been placed and
   timed again since. Clock tree synthesis, routing and hold repair have not
   been run, so ``make pnr`` does not pass.
+- The taken-transfer redirect now leaves R before issue and selects between
+  target PCs registered in D, so the E1 hold and the squash no longer reach
+  the program TCM address (a Yosys fan-out selection finds no path). The
+  program TCM still forms the even-bank row of a two-line read from the line
+  after that select, so one 10-bit increment remains between the R compare
+  and the macro address pins. Placement timing has not been run again on
+  this change.
 - The upset campaign has not reached 10,000 runs. ``make campaign`` ran 594
   runs drawn in proportion to the bits of each array and 60 runs drawn evenly
   over the arrays, on the design before the last merge of the replay, scrubber
@@ -36,12 +43,19 @@ Targets not met or not measured
   top-level testbench's test process is about 18 MB of generated C++, because
   Verilator inlines every task call of the tests, so its C++ is compiled
   without optimization.
-- 45 of the 505 cover-point bins of ``make coverage`` are never hit, so tests
-  are missing for them. Most are meetings of a repair, an injection or a
-  scrubber read with another requester on one bank of either TCM, drain
-  poison, TREC overflow, a saturated error counter, interrupt lines 1 and 3
-  to 7, and some forwarding cases during an E1 hold. The coverage report lists
-  every line with a missed point.
+- No top-level test reaches one of the 500 cover-point bins: an error
+  counter saturating, which takes 2^32 events, because ERRCNT can only be
+  cleared from APB. For the same reason the saturating branch of the
+  error counters is a missed line.
+- The second entry of the repair sequencer is a missed line at top level.
+  The sequencer takes one word per replay, and a TCM repair is granted within
+  three cycles, so a second word never waits there (``dv/unit/ctrl`` drives
+  it with long grant delays).
+- One instance of the common FIFO takes a single entry in the whole
+  top-level suite, so its pointers never wrap there.
+- In a coverage run of this landing on a loaded machine, ``vec_readout`` and
+  ``scrub_dma_write`` ran past the 600 s limit that ``make coverage`` gives
+  each instrumented run, so the step failed and their data was lost.
 - The MAC unit testbench is not rebuilt for ``make coverage``, because its
   instrumented build takes longer than CI allows. The top-level tests reach
   99 to 100 % of the MAC files' lines and branches.

@@ -213,6 +213,38 @@ Top-level directed tests
    * - ``weak_ctrl_three``
      - three control words flipped in one cycle while bundles commit, the
        committed PC the third. All three count in ERRCNT
+   * - ``cover_irq_lines``
+     - every interrupt line taken alone with all eight enabled, then all
+       eight raised at once and each dropped once it has been taken, so the
+       lowest pending line must win every time
+   * - ``cover_index_forward``
+     - the index of LW, SW, VLD and VST, the base of an indexed LB and the
+       data of an indexed SW, each produced by an ALU operation, MUL, a load,
+       a post-modified pointer, VEXT, MFC and VRSUM at distances 1 to 4
+   * - ``cover_ptcm_inject``
+     - 112 injections into spare program words of both line banks while a
+       loop of four-slot bundles (VM NOPs among them) takes a branch in every
+       pass and DMA writes partial words and reads elsewhere in the program
+       TCM, the last 48 under two 256-beat partial-write bursts
+   * - ``cover_ptcm_scrub``
+     - the program walk at INTERVAL 0 beside the same loop and DMA traffic,
+       with correctable words found by DMA reads and by the walk, all
+       rewritten clean and none raising ERRIRQ
+   * - ``cover_ptcm_redirect_wait``
+     - a taken branch in every pass while partial DMA writes stream into both
+       line banks and 300 injections are armed back to back, so that a
+       redirect which has waited three cycles is refused again
+   * - ``cover_dtcm_aged_beat``
+     - byte stores that keep the store buffer full, a load, partial DMA
+       writes, DMA reads of 128 correctable words and 200 injections armed
+       back to back, all on data TCM bank 5, so that a DMA beat still waits
+       after eight cycles. Every word read by DMA ends rewritten clean
+   * - ``cover_axi_size``
+     - bursts of every type with ``awsize`` and ``arsize`` 4 to 7 into both
+       TCMs, which must act as size 3
+   * - ``cover_scrub_interval``
+     - a data walk at INTERVAL 0xffff, enabled again after a longer pause,
+       reads at once and then waits for the interval
 
 Still to write: every control register through MTC and MFC.
 
@@ -260,6 +292,64 @@ every run with the model.
      - one flipped bit in the registered overlap vector, address, pointer,
        read flag and bank set of a held access. Each one is refetched, and
        the end state matches the model
+Early redirect
+--------------
+A taken transfer sends its redirect from R before it issues when the bundle
+waits there, so these tests put a transfer right behind a bundle that holds
+in E1. A monitor in the testbench lists, for every issued transfer, the
+cycles from its redirect to its issue (w), and counts squashes, interrupts
+and halts that meet a transfer waiting in R. Where the program allows it,
+the cost of every transfer is measured at commit and must be max(0, 2 - w)
+cycles. Each test also checks that some redirect left before its bundle
+issued, and compares the commit trace and the end state with the model.
+   :widths: 32 68
+   * - ``redirect_hold_bank``
+     - BEQ, J, LOOPI and CALL behind a load that a DMA beat on its bank holds,
+       swept over 16 start offsets of the beat, DMA reads and writes
+   * - ``redirect_hold_overlap``
+     - BEQ, BNE, J and CALL behind a load that overlaps the store just before
+       it
+   * - ``redirect_hold_full``
+     - the same transfers behind a store that finds the store buffer full
+   * - ``redirect_hold_loop``
+     - LOOPI and LOOP setups on both levels behind either hold, and the
+       loop-end bundles of the new loops
+   * - ``redirect_hold_jr``
+     - JR and CALLR to a far target behind either hold, the return by J and
+       by JR on the link
+   * - ``redirect_chain``
+     - J to J to BEQ at three spacings with and without a hold in front, and
+       one-bundle self-loops of a post-modify load and of a store that fills
+       the buffer
+   * - ``redirect_sw_loop``
+     - a software loop whose branch shares its bundle with a load whose base
+       the bundle before writes. Every iteration of three bundles must take
+       five cycles
+   * - ``redirect_squash``
+     - a trap and a replay (load or sub-word store with a correctable word)
+       of an older bundle in the cycle in which a redirect would leave and in
+       the cycles in which a sent transfer waits. Both cases are counted and
+       must occur for both kinds of squash
+   * - ``redirect_irq_halt``
+     - an interrupt line and a halt request raised at each of 40 and 24
+       cycles of a loop whose transfer waits behind an overlap hold. Some
+       interrupt and some halt must be taken while a sent transfer waits
+   * - ``redirect_fetch_line``
+     - J from every syllable to targets one to eight bundles on, in the
+       transfer's own line, the next or the one after, and a backward branch
+       within one line, with and without a hold
+   * - ``redirect_reset``
+     - reset in a cycle in which a sent transfer waits (six runs, reset held
+       one to three cycles), then the run requested in the first cycle after
+       reset
+   * - ``redirect_upset``
+     - a flipped target PC and fall-through PC in R, and the flag set in
+       error while its branch waits for an operand. Each must refetch and
+       end as the model does
+``dv/unit/fetch`` repeats its timed branch, nested loop and loop-body transfer
+runs with random E1 holds, which stop issue but not the redirect, and checks
+that the target issues exactly three cycles after the redirect or one cycle
+after the transfer, whichever is later.
 
 Replay and repair
 -----------------
@@ -632,6 +722,10 @@ directed test, so that the RTL is shown to follow the rule that replaced it.
    * - Without the PC check at C, an upset in the aligner count commits a
        wrong bundle.
      - ``review_loop_count_upset``.
+   * - A redirect flag whose set wins over the clear of an issue in the
+       same cycle outlives its bundle and drops the redirect of the next
+       transfer.
+     - Jumps to jumps, with and without a hold in front (``redirect_chain``).
    * - A replay hold that ends only at commit survives a trap of the
        replayed bundle.
      - Correctable error, then an uncorrectable one on the replayed bundle
@@ -904,6 +998,22 @@ Cover points
 The cover points are covergroups in ``dv/bind/ldsp_cover.sv``, bound into
 the core, the issue stage and both TCM arbiters. Only the coverage build
 compiles them, and its report gives the hits of every bin.
+
+Two kinds of meeting cannot happen in this design, so they have no bin:
+
+* A core access and the repair of a replayed bundle's word on one data TCM
+  bank. The repair requests from t + 1 and is granted by t + 3, because only
+  a held bank ranks above it, while E1 stays empty from the squash at t until
+  the replayed bundle's access arrives at t + 5.
+* The program walk and a fetch, a DMA beat or a repair on one program TCM
+  bank. The walk presents its read only in a cycle in which none of them asks
+  for the program TCM, so it meets only a held bank. A temporary monitor on
+  the arbiter inputs counted 4,102 walk reads beside 42,157 cycles of fetch
+  requests and 1,258 cycles of DMA requests in ``cover_ptcm_scrub``, and the
+  walk never waited.
+
+The bin of a saturated error counter stays, although no test reaches it.
+ERRCNT can only be cleared from APB, so it saturates only after 2^32 events.
 
 Coverage
 --------
