@@ -20,6 +20,7 @@ module ldsp_fetch (
     // R STAGE
     input wire        sc_redirect_r,
     input wire [14:0] sc_target_r,
+    input wire [ 9:0] sc_target_row_r,
     input wire        sc_taken_r,
     input wire        sc_loop_r,
     input wire        sc_loop_set_r,
@@ -50,13 +51,14 @@ module ldsp_fetch (
     input wire [71:0] ij_mask,
 
     // PROGRAM TCM
-    output wire         fe_req_f1,
-    output wire         fe_redirect_f1,
-    output wire         fe_replay_f1,
-    output wire [ 10:0] fe_line_f1,
-    input  wire         pt_gnt_f1,
-    input  wire [143:0] pt_line0_f2,
-    input  wire [143:0] pt_line1_f2
+    output wire fe_req_f1,
+    output wire fe_redirect_f1,
+    output wire fe_replay_f1,
+    output wire [10:0] fe_line_f1,
+    output wire [9:0] fe_row_f1,  // even-bank row, one on from an odd line of a two-line read
+    input wire pt_gnt_f1,
+    input wire [143:0] pt_line0_f2,
+    input wire [143:0] pt_line1_f2
 );
 
   `include "ldsp_params.vh"
@@ -170,6 +172,7 @@ module ldsp_fetch (
   // F1 REQUEST
   wire req_pair = restart_q || (reread ? last_pair_q : succ_pair);
   wire [LineW-1:0] req_line = restart_q ? align_line : (reread ? last_line_q : succ_line);
+  wire [9:0] req_row = req_line[LineW-1:1] + {9'd0, req_line[0]};
   wire [2:0] req_entry = restart_q ? restart_entry_q : (reread ? last_entry_q : succ_entry);
   wire [2:0] incoming = capture ? cap_count : 3'd0;
   wire [3:0] demand = {1'b0, occupancy} + {1'b0, incoming} + (req_pair ? 4'd2 : 4'd1);
@@ -184,6 +187,7 @@ module ldsp_fetch (
   assign fe_req_f1 = redirect_r || line_req;
   assign fe_redirect_f1 = redirect_r || (line_req && req_pair);
   assign fe_line_f1 = redirect_r ? sc_target_r[PcW-1:4] : req_line;
+  assign fe_row_f1 = redirect_r ? sc_target_row_r : req_row;
 
   // REPLAY FETCH
   // The restart after cm_replay reads the bundle's two lines at the replay

@@ -8,6 +8,7 @@ module ldsp_ptcm (
     input  wire         fe_redirect_f1,  // line and line + 1 in one cycle
     input  wire         fe_replay_f1,    // the two-line read restarts a replay
     input  wire [ 10:0] fe_line_f1,
+    input  wire [  9:0] fe_row_f1,       // even-bank row
     output wire         pt_gnt_f1,
     output wire [143:0] pt_line0_f2,
     output wire [143:0] pt_line1_f2,
@@ -318,8 +319,9 @@ module ldsp_ptcm (
   assign fix_pop     = rep_any && !rp_pt_req && rewrite_empty;
 
   // BANK ADDRESSES
-  // The even bank reads line + 1 when a redirect starts on an odd line.
-  wire [RowW-1:0] fetch_row_even = fe_line_f1[10:1] + {9'd0, fe_line_f1[0]};
+  // Fetch supplies the even-bank row, which is line + 1 when a two-line read
+  // starts on an odd line, so no increment sits before the address pins.
+  wire [RowW-1:0] fetch_row_even = fe_row_f1;
   wire [RowW-1:0] fetch_row_odd = fe_line_f1[10:1];
   wire [2*RowW-1:0] fetch_row = {fetch_row_odd, fetch_row_even};
 

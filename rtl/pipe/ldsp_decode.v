@@ -29,6 +29,8 @@ module ldsp_decode (
     output [14:0] dec_next_pc_r,
     output [14:0] dec_target_r,
     output [14:0] dec_seq_pc_r,
+    output [ 9:0] dec_target_row_r,  // even-bank row of the target's two-line read
+    output [ 9:0] dec_seq_row_r,     // even-bank row of the fall-through's two-line read
     output [ 1:0] dec_lpend_r,
     output [ 1:0] dec_lpback_r,
     output        dec_sb_v_r,
@@ -361,6 +363,19 @@ module ldsp_decode (
   wire [14:0] target_base_d = (sb_loop || sb_loopi) ? seq_pc_d : fe_pc_d;
   wire [14:0] target_d = target_base_d + {sb_syl[LDSP_SB_IMM13_HI:0], 2'b00};
 
+  // EVEN-BANK ROWS
+  // A two-line read from an odd line takes the even bank one row on, which is
+  // the PC plus one line, halved. Forming it here keeps the increment off the
+  // R stage path to the program TCM address.
+  localparam [14:0] LineBytes = 15'd16;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [14:0] seq_next_d = fe_pc_d + {10'd0, fe_len_d, 2'b00} + LineBytes;
+  wire [14:0] target_next_d = target_base_d + {sb_syl[LDSP_SB_IMM13_HI:0], 2'b00} + LineBytes;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ 9:0] target_row_d = target_next_d[14:5];
+  wire [ 9:0] seq_row_d = seq_next_d[14:5];
+
   // D TO R REGISTER
   localparam integer BUS_W = 1 + 15 + 3 + 15 + 2 + 2 + 4 * 33 + 1 + 1 + 1 + 8 + 12 + 2 +
       30 + 6 + 6 + 20 + 4 + 8 + 20 + 5 + 12 + 3 + 1 + 1 + 2;
@@ -409,7 +424,7 @@ module ldsp_decode (
   // The targets share the parity bit of the bundle copy. Issue checks that
   // bit against the bundle fields only, so the targets' own parity is folded
   // back out of dec_par_r, and an upset in a target still shows there.
-  reg [29:0] target_q;
+  reg [49:0] target_q;
   reg [BUS_W-1:0] bus_q;
   reg dec_par_q;
 
@@ -427,15 +442,16 @@ module ldsp_decode (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      target_q <= 30'd0;
+      target_q <= 50'd0;
     end else if (release_r || cm_squash) begin
-      target_q <= {target_d, seq_pc_d};
+      target_q <= {target_row_d, seq_row_d, target_d, seq_pc_d};
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) dec_par_q <= 1'b0;
-    else if (release_r || cm_squash) dec_par_q <= ^{bus_d, target_d, seq_pc_d};
+    else if (release_r || cm_squash)
+      dec_par_q <= ^{bus_d, target_row_d, seq_row_d, target_d, seq_pc_d};
     else dec_par_q <= dec_par;
   end
 
@@ -475,7 +491,7 @@ module ldsp_decode (
     dec_acc_idx_r
   } = bus_q;
 
-  assign {dec_target_r, dec_seq_pc_r} = target_q;
+  assign {dec_target_row_r, dec_seq_row_r, dec_target_r, dec_seq_pc_r} = target_q;
   assign dec_par_r = dec_par ^ (^target_q);
 
 endmodule

@@ -9,8 +9,10 @@ module ldsp_scalar (
     input wire [ 31:0] dec_sb_syl_r,
     input wire [ 14:0] dec_pc_r,
     input wire [  2:0] dec_len_r,
-    input wire [ 14:0] dec_target_r,    // branch target or loop end, from D
-    input wire [ 14:0] dec_seq_pc_r,    // fall-through PC, from D
+    input wire [ 14:0] dec_target_r,      // branch target or loop end, from D
+    input wire [ 14:0] dec_seq_pc_r,      // fall-through PC, from D
+    input wire [  9:0] dec_target_row_r,
+    input wire [  9:0] dec_seq_row_r,
     input wire         iss_sb_ready_r,
     // Only the SB operands (ports 0 and 1) of the shared operand buses are used.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -28,8 +30,9 @@ module ldsp_scalar (
     // Fetch redirect and loop setup
     output wire        sc_redirect_r,
     output wire [14:0] sc_target_r,
-    output wire        sc_taken_r,     // the bundle in R takes a transfer
-    output wire        sc_loop_r,      // the bundle in R sets up a loop
+    output wire [ 9:0] sc_target_row_r,  // even-bank row of the two-line read
+    output wire        sc_taken_r,       // the bundle in R takes a transfer
+    output wire        sc_loop_r,        // the bundle in R sets up a loop
     output wire        sc_loop_set_r,
     output wire        sc_loop_lvl_r,
     output wire [14:0] sc_loop_ls_r,
@@ -123,12 +126,20 @@ module ldsp_scalar (
       {{(XLen - 9) {1'b0}}, dec_sb_syl_r[LDSP_SB_LCNT_HI:LDSP_SB_LCNT_LO]} : rs1_r;
   wire loop_skip_r = (loop_count_r == {XLen{1'b0}});
 
+  // Both even-bank rows of a register target are formed beside the forward,
+  // so only the line parity picks between them.
+  wire [9:0] reg_row_r = rs1_r[PcW-1:5];
+  wire [9:0] reg_row_next_r = rs1_r[PcW-1:5] + 10'd1;
+  wire [9:0] reg_target_row_r = rs1_r[4] ? reg_row_next_r : reg_row_r;
+
   reg taken_r;
   reg [PcW-1:0] target_r;
+  reg [9:0] target_row_r;
 
   always @(*) begin
-    taken_r  = 1'b0;
+    taken_r = 1'b0;
     target_r = dec_target_r;
+    target_row_r = dec_target_row_r;
     case (opcode_r)
       LDSP_SB_BEQ: taken_r = equal_r;
       LDSP_SB_BNE: taken_r = !equal_r;
@@ -138,12 +149,14 @@ module ldsp_scalar (
       LDSP_SB_BGEU: taken_r = !less_unsigned_r;
       LDSP_SB_J, LDSP_SB_CALL: taken_r = 1'b1;
       LDSP_SB_JR, LDSP_SB_CALLR: begin
-        taken_r  = 1'b1;
+        taken_r = 1'b1;
         target_r = {rs1_r[PcW-1:2], 2'b00};
+        target_row_r = reg_target_row_r;
       end
       LDSP_SB_LOOP, LDSP_SB_LOOPI: begin
-        taken_r  = 1'b1;
+        taken_r = 1'b1;
         target_r = loop_skip_r ? dec_target_r : dec_seq_pc_r;
+        target_row_r = loop_skip_r ? dec_target_row_r : dec_seq_row_r;
       end
       default: ;
     endcase
@@ -168,15 +181,16 @@ module ldsp_scalar (
     else sc_sent_q <= keep_r && (sc_sent_q || sc_redirect_r);
   end
 
-  assign sc_redirect_r = transfer_r && iss_sb_ready_r && !sc_sent_q;
-  assign sc_target_r   = target_r;
-  assign sc_taken_r    = transfer_r;
-  assign sc_loop_r     = dec_sb_v_r && is_loop_op(opcode_r);
-  assign sc_loop_set_r = sc_redirect_r && is_loop_op(opcode_r);
-  assign sc_loop_lvl_r = dec_sb_syl_r[LDSP_SB_LVL];
-  assign sc_loop_ls_r  = dec_seq_pc_r;
-  assign sc_loop_le_r  = dec_target_r;
-  assign sc_loop_cnt_r = loop_count_r;
+  assign sc_redirect_r   = transfer_r && iss_sb_ready_r && !sc_sent_q;
+  assign sc_target_r     = target_r;
+  assign sc_target_row_r = target_row_r;
+  assign sc_taken_r      = transfer_r;
+  assign sc_loop_r       = dec_sb_v_r && is_loop_op(opcode_r);
+  assign sc_loop_set_r   = sc_redirect_r && is_loop_op(opcode_r);
+  assign sc_loop_lvl_r   = dec_sb_syl_r[LDSP_SB_LVL];
+  assign sc_loop_ls_r    = dec_seq_pc_r;
+  assign sc_loop_le_r    = dec_target_r;
+  assign sc_loop_cnt_r   = loop_count_r;
 
   // STAGE CONTROL WORD
   // Every stage carries the syllable, PC, length and resolved transfer with

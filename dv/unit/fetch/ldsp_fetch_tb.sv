@@ -29,6 +29,7 @@ module ldsp_fetch_tb;
   logic dec_take_d;
   logic sc_redirect_r;
   logic [14:0] sc_target_r;
+  logic [9:0] sc_target_row_r;
   logic sc_taken_r;
   logic sc_loop_r;
   logic sc_loop_set_r;
@@ -50,6 +51,7 @@ module ldsp_fetch_tb;
   logic fe_req_f1;
   logic fe_redirect_f1;
   logic [10:0] fe_line_f1;
+  logic [9:0] fe_row_f1;
   logic pt_gnt_f1;
   logic [143:0] pt_line0_f2;
   logic [143:0] pt_line1_f2;
@@ -108,6 +110,7 @@ module ldsp_fetch_tb;
       .dec_take_d    (dec_take_d),
       .sc_redirect_r (sc_redirect_r),
       .sc_target_r   (sc_target_r),
+      .sc_target_row_r(sc_target_row_r),
       .sc_taken_r    (sc_taken_r),
       .sc_loop_r     (sc_loop_r),
       .sc_loop_set_r (sc_loop_set_r),
@@ -136,6 +139,7 @@ module ldsp_fetch_tb;
       .fe_redirect_f1(fe_redirect_f1),
       .fe_replay_f1  (fe_replay_f1),
       .fe_line_f1    (fe_line_f1),
+      .fe_row_f1     (fe_row_f1),
       .pt_gnt_f1     (pt_gnt_f1),
       .pt_line0_f2   (pt_line0_f2),
       .pt_line1_f2   (pt_line1_f2)
@@ -148,6 +152,7 @@ module ldsp_fetch_tb;
       .fe_redirect_f1(fe_redirect_f1),
       .fe_replay_f1  (fe_replay_f1),
       .fe_line_f1    (fe_line_f1),
+      .fe_row_f1     (fe_row_f1),
       .pt_gnt_f1     (pt_gnt_f1),
       .pt_line0_f2   (pt_line0_f2),
       .pt_line1_f2   (pt_line1_f2),
@@ -415,6 +420,7 @@ module ldsp_fetch_tb;
   assign sc_loop_r = r_v && (r_act.kind == ACT_LOOP);
   assign sc_target_r = (r_act.kind == ACT_BRANCH) ? r_act.target :
       ((r_act.count == 0) ? r_loop_end : r_loop_start);
+  assign sc_target_row_r = 10'((sc_target_r + 15'd16) >> 5);
   assign sc_loop_lvl_r = r_act.level;
   assign sc_loop_ls_r = r_loop_start;
   assign sc_loop_le_r = r_loop_end;
