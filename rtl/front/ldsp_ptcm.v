@@ -102,9 +102,12 @@ module ldsp_ptcm (
   // REDIRECT AGE
   // A two-line read that has been refused three times ranks above every DMA
   // beat, so a stream of partial DMA writes cannot hold it off.
+  // Fetch raises the replay flag only with a two-line request, so the replay
+  // rank is taken from the flag alone. This keeps the late R redirect out of
+  // the replay block and the claims that feed the grant.
   reg  [1:0] redirect_wait_q;
   wire       pair_req = fe_req_f1 && fe_redirect_f1;
-  wire       replay_req = pair_req && fe_replay_f1;
+  wire       replay_req = fe_replay_f1;
   wire       redirect_aged = (redirect_wait_q == 2'd3);
   wire       aged_req = pair_req && !fe_replay_f1 && redirect_aged;
   wire       plain_req = pair_req && !fe_replay_f1 && !redirect_aged;
