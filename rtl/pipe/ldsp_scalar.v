@@ -124,7 +124,18 @@ module ldsp_scalar (
 
   wire [XLen-1:0] loop_count_r = (opcode_r == LDSP_SB_LOOPI) ?
       {{(XLen - 9) {1'b0}}, dec_sb_syl_r[LDSP_SB_LCNT_HI:LDSP_SB_LCNT_LO]} : rs1_r;
-  wire loop_skip_r = (loop_count_r == {XLen{1'b0}});
+
+  // LOOP COUNT AND TARGET SELECT
+  // Both zero tests run beside the opcode decode, and the target is a two-level
+  // select between registered PCs, so the opcode reaches the TCM address
+  // through two muxes only.
+  wire loopi_r = (opcode_r == LDSP_SB_LOOPI);
+  wire imm_zero_r = (dec_sb_syl_r[LDSP_SB_LCNT_HI:LDSP_SB_LCNT_LO] == 0);
+  wire rs1_zero_r = (rs1_r == {XLen{1'b0}});
+  wire loop_skip_r = loopi_r ? imm_zero_r : rs1_zero_r;
+
+  wire reg_target_r = (opcode_r == LDSP_SB_JR) || (opcode_r == LDSP_SB_CALLR);
+  wire loop_fall_r = is_loop_op(opcode_r) && !loop_skip_r;
 
   // Both even-bank rows of a register target are formed beside the forward,
   // so only the line parity picks between them.
@@ -132,14 +143,14 @@ module ldsp_scalar (
   wire [9:0] reg_row_next_r = rs1_r[PcW-1:5] + 10'd1;
   wire [9:0] reg_target_row_r = rs1_r[4] ? reg_row_next_r : reg_row_r;
 
+  wire [PcW-1:0] pc_target_r = loop_fall_r ? dec_seq_pc_r : dec_target_r;
+  wire [9:0] pc_target_row_r = loop_fall_r ? dec_seq_row_r : dec_target_row_r;
+  wire [PcW-1:0] target_r = reg_target_r ? {rs1_r[PcW-1:2], 2'b00} : pc_target_r;
+  wire [9:0] target_row_r = reg_target_r ? reg_target_row_r : pc_target_row_r;
+
   reg taken_r;
-  reg [PcW-1:0] target_r;
-  reg [9:0] target_row_r;
 
   always @(*) begin
-    taken_r = 1'b0;
-    target_r = dec_target_r;
-    target_row_r = dec_target_row_r;
     case (opcode_r)
       LDSP_SB_BEQ: taken_r = equal_r;
       LDSP_SB_BNE: taken_r = !equal_r;
@@ -147,18 +158,9 @@ module ldsp_scalar (
       LDSP_SB_BGE: taken_r = !less_r;
       LDSP_SB_BLTU: taken_r = less_unsigned_r;
       LDSP_SB_BGEU: taken_r = !less_unsigned_r;
-      LDSP_SB_J, LDSP_SB_CALL: taken_r = 1'b1;
-      LDSP_SB_JR, LDSP_SB_CALLR: begin
-        taken_r = 1'b1;
-        target_r = {rs1_r[PcW-1:2], 2'b00};
-        target_row_r = reg_target_row_r;
-      end
-      LDSP_SB_LOOP, LDSP_SB_LOOPI: begin
-        taken_r = 1'b1;
-        target_r = loop_skip_r ? dec_target_r : dec_seq_pc_r;
-        target_row_r = loop_skip_r ? dec_target_row_r : dec_seq_row_r;
-      end
-      default: ;
+      LDSP_SB_J, LDSP_SB_CALL, LDSP_SB_JR, LDSP_SB_CALLR, LDSP_SB_LOOP, LDSP_SB_LOOPI:
+      taken_r = 1'b1;
+      default: taken_r = 1'b0;
     endcase
   end
 
