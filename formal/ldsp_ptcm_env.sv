@@ -41,6 +41,11 @@ module ldsp_ptcm_env (
   logic         pt_scr_ue;
   logic [  7:0] pt_scr_syn;
 
+  // Fetch sends the even-bank row with the line, as its own checker asserts.
+  logic [  9:0] fe_row_f1;
+
+  assign fe_row_f1 = fe_line_f1[10:1] + {9'd0, fe_line_f1[0]};
+
   ldsp_ptcm u_ptcm (.*);
 
   // RESET IN THE FIRST CYCLE

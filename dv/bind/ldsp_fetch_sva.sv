@@ -12,6 +12,7 @@ module ldsp_fetch_sva (
     input logic         fe_req_f1,
     input logic         fe_redirect_f1,
     input logic [ 10:0] fe_line_f1,
+    input logic [  9:0] fe_row_f1,
     input logic         redirect_r,
     input logic [ 10:0] target_line,
     input logic         fe_v_d,
@@ -57,6 +58,11 @@ module ldsp_fetch_sva (
   a_redirect_same_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
     redirect_r |-> fe_req_f1 && fe_redirect_f1 && (fe_line_f1 == target_line));
+
+  // The even-bank row comes with the line, one row on from an odd line.
+  a_even_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fe_req_f1 |-> (fe_row_f1 == fe_line_f1[10:1] + {9'd0, fe_line_f1[0]}));
 
   // D STAGE
   a_length_range :
@@ -118,6 +124,7 @@ bind ldsp_fetch ldsp_fetch_sva u_fetch_sva (
     .fe_req_f1     (fe_req_f1),
     .fe_redirect_f1(fe_redirect_f1),
     .fe_line_f1    (fe_line_f1),
+    .fe_row_f1     (fe_row_f1),
     .redirect_r    (redirect_r),
     .target_line   (sc_target_r[14:4]),
     .fe_v_d        (fe_v_d),
