@@ -407,10 +407,17 @@ D adds the branch offset to the bundle PC and the loop body length to the
 fall-through PC, and registers the target, the loop end and the fall-through
 PC with the bundle under the parity bit of the D to R register. In R the
 compare only selects between these registered PCs. JR and CALLR take their
-target from the forwarded register. The program TCM still forms the
-even-bank row of a two-line read from the line (line + 1 when the target
-line is odd), so one 10-bit increment follows the select for every
-redirect.
+target from the forwarded register. A two-line read from an odd line takes
+the even bank one row on, so D also registers the even-bank row of the
+target and of the fall-through PC, and R selects the row together with the
+PC. For JR and CALLR both candidate rows are formed from the forwarded
+register and its line parity picks one. Fetch passes the row with the line,
+so the program TCM address is a select between rows and no increment
+follows the compare.
+
+Fetch raises the replay flag only with a two-line request, and the program
+TCM ranks the replay on that flag alone. The late redirect then reaches only
+the final grant and the row select at the banks.
 
 A flag kept with the R bundle (``sc_sent_q``) marks a bundle whose redirect
 has left. It is set only while the same bundle stays in R, and it is clear
