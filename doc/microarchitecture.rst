@@ -120,8 +120,11 @@ entry can be reused while a held access still points at it.
 
 The registered address fields and the overlap vector are pipeline state like
 any other, so R generates two parity bits over them (one over the overlap vector, one over
-the rest) and E1 checks them when the access leaves. A mismatch marks the
-bundle as a parity error, and C flushes and refetches it. An access whose
+the rest) and E1 checks them when the access leaves. The post-modify pointer
+is left out of the parity, because its adder path is the longest in R. It is
+registered a second time as its complement instead, and E1 compares the two
+(the complement keeps synthesis from merging the copies). A mismatch in
+either check marks the bundle as a parity error, and C flushes and refetches it. An access whose
 registered address flipped therefore never commits, and its store-buffer
 entry is discarded with the flush.
 

@@ -264,6 +264,7 @@ module ldsp_lsu (
   reg [ENTRIES-1:0] ls_overlap_e1;
   reg [ADDR_W-1:0] ls_addr_e1;
   reg [XLEN-1:0] ls_ptr_e1;
+  reg [XLEN-1:0] ls_ptr_copy_e1;  // complement of ls_ptr_e1
   reg [3:0] ls_count_e1;
   reg [3:0] ls_first_mask_e1;
   reg [3:0] ls_last_mask_e1;
@@ -276,6 +277,9 @@ module ldsp_lsu (
   wire advance_e1 = !ls_hold_e1;
 
   // The E1 access fields carry parity from R, checked when the access leaves E1.
+  // The pointer is registered twice and compared instead, to keep the parity tree
+  // off the end of its longer adder path. The copy holds the complement so that
+  // synthesis cannot merge the two registers.
   wire read_go_r = go_r && (load_r || partial_r);
   wire alloc_go_r = go_r && store_r;
   wire fields_par_r = ^{
@@ -285,7 +289,6 @@ module ldsp_lsu (
     alloc_go_r,
     read_r,
     addr_r[ADDR_W-1:0],
-    ptr_r,
     count_r,
     first_mask_r,
     last_mask_r,
@@ -327,6 +330,7 @@ module ldsp_lsu (
       ls_e1_par_q <= ^{dec_ls_v_r && iss_issue_r, syl_r};
       ls_addr_e1 <= addr_r[ADDR_W-1:0];
       ls_ptr_e1 <= ptr_r;
+      ls_ptr_copy_e1 <= ~ptr_r;
       ls_count_e1 <= count_r;
       ls_first_mask_e1 <= first_mask_r;
       ls_last_mask_e1 <= last_mask_r;
@@ -462,7 +466,6 @@ module ldsp_lsu (
     ls_alloc_e1_q,
     ls_bank_set_e1,
     ls_addr_e1,
-    ls_ptr_e1,
     ls_count_e1,
     ls_first_mask_e1,
     ls_last_mask_e1,
@@ -472,6 +475,7 @@ module ldsp_lsu (
   };
   wire par_bad_e1 = ls_v_e1 && ((^{ls_v_e1, ls_syl_e1} != (ls_e1_par_q ^ par_flip_e1)) ||
                                 fields_par_e1 != ls_e1_fields_par_q ||
+                                ls_ptr_e1 != ~ls_ptr_copy_e1 ||
                                 ^ls_overlap_e1 != ls_e1_overlap_par_q);
 
   always @(posedge clk or negedge rst_n) begin
