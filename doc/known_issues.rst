@@ -49,6 +49,16 @@ Failing tests
 
 These fail and are listed in ``dv/tests/known_fail.list``:
 
+- ``stress_mem_s2`` and ``stress_mem_s3``. A correctable upset injected into
+  one accumulator lane is followed by CMULR or CMULI on that accumulator. The
+  reference model counts both as accumulator reads, so it expects a replay and
+  an ACC event. The design writes only the lanes of the operation without
+  reading the accumulator, so it logs nothing and the flipped lane is
+  overwritten or found by a later read. The end state matches. The operation
+  table of the instruction set gives CMULR and CMULI no accumulator operand,
+  so the model's rule is the one in question. The specification does not say
+  which lanes CMACR, CMSUR, CMACI and CMSUI check.
+
 - ``scrub_meet_drain_dma``. A byte store is drained and a partial DMA write
   lands on the same word after a correctable flip. The word ends with every
   written byte and clean check bits, but no event is logged, because a

@@ -281,6 +281,55 @@ writes above it, so that E1 holds, drain promotion and forwarding across
 holds are exercised. Random interrupt lines beside the programs are not
 written yet.
 
+Stress programs
+---------------
+
+The stress generator (``dv/tests/ldsp_tests_stress.svh``) aims at the load
+and store address path, the taken-branch redirect and both TCM arbiters at
+once. Tests are named ``stress_<flavour>_s<seed>`` with the flavours ``mem``,
+``branch`` and ``mix``, which differ in the weights of the program items, the
+share of DMA on the program TCM and the mix of disturbances.
+
+Each program is made of items drawn at random:
+
+- a base, index or post-modify pointer written by the bundle just before or
+  two before (SB ALU, MUL, VA scalar result, load, or a post-modify access)
+  and used at once in offset, indexed or post-modify mode, with every address
+  register kept valid by construction
+- post-modify groups in linear, circular and bit-reversed mode, and mode
+  changes by MTC followed at once by a post-modify access
+- stores followed by loads of the same, overlapping and neighbouring words,
+  and runs of unaligned vector and sub-word stores that fill the store
+  buffer, so that loads hold in E1
+- taken and not-taken branches, J chains, CALL, CALLR, JR and loop set-ups
+  in the bundle after a held load or holding it, branch loops whose target
+  lies in the line being fetched, hardware loops of both levels whose last
+  bundle follows or holds a held load, and subroutines that return by JR
+
+While the program runs, DMA streams reads and writes with full and partial
+strobes into pages of both TCMs that the program does not use, in phases on
+the data TCM, the program TCM or both, with short quiet phases between them.
+Each phase ends when the port is idle, and every channel's longest wait is
+compared with the same phase kind measured with the core halted. A wait more
+than 16 cycles above it fails. Beside that, one process raises interrupt
+lines, halts the core by ``halt_i`` and resumes it by ``run_i``, and injects
+single correctable upsets through the APB injection registers. Registers,
+accumulators and TCM words that the program reads are injected during a
+short halt by CTRL.HALT, so that no read in flight races the flip and the
+model learns of it exactly. TCM words that nothing reads are injected while
+the core runs, so each injection meets fetch, the core access and DMA at its
+bank, and DMA reads them back at the end. Each run ends with the end state,
+both TCMs, the error log, the error counters and REPLAYS compared with the
+model.
+
+Every taken transfer is timed from the commits of the transfer and its
+target. When no E1 hold, halt, program TCM DMA phase or program TCM
+injection falls between five cycles before the transfer commits and the
+commit of its target, the cost must be the specification's two cycles. A
+scalar load in a transfer bundle writes only registers that no R-stage
+operand reads, so no target waits for it. The test prints the cost of every
+kind with and without a hold.
+
 Unit testbenches
 ----------------
 

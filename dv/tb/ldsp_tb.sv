@@ -438,6 +438,7 @@ module ldsp_tb;
   `include "ldsp_tests_apb.svh"
   `include "ldsp_tests_scrub.svh"
   `include "ldsp_tests_campaign.svh"
+  `include "ldsp_tests_stress.svh"
 
   function automatic void prepare_memories(int seed);
     void'($urandom(seed));
@@ -463,6 +464,7 @@ module ldsp_tb;
     if (!known) apb_test(name, known);
     if (!known) scrub_test(name, known);
     if (!known) campaign_test(name, known);
+    if (!known) stress_test(name, known);
     if (!known) fail($sformatf("unknown test %s", name));
   endtask
 
