@@ -323,9 +323,12 @@ both TCMs, the error log, the error counters and REPLAYS compared with the
 model.
 
 Every taken transfer is timed from the commits of the transfer and its
-target. When no E1 hold, halt, program TCM DMA phase or program TCM
-injection falls between five cycles before the transfer commits and the
-commit of its target, the cost must be the specification's two cycles. A
+target. When neither of them replayed and no E1 hold, halt, program TCM DMA
+phase or program TCM injection falls between five cycles before the transfer
+commits and the commit of its target, the cost must be the specification's
+two cycles when the transfer committed the cycle after the bundle before it,
+and at most two otherwise, because a transfer that waits in R for an operand
+of another slot may send its redirect while it waits. A
 scalar load in a transfer bundle writes only registers that no R-stage
 operand reads, so no target waits for it. The test prints the cost of every
 kind with and without a hold.

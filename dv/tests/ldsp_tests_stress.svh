@@ -59,6 +59,7 @@ int stress_subs[$];  // subroutine entries
 int stress_jump_entries;  // jump table entries in use
 int stress_halt_pc;
 int stress_irq_enable;
+int stress_held_dest;  // scalar destination of the last held load, or -1
 
 // Transfers by bundle PC, for the penalty check. A target of -1 is any successor.
 localparam int STRESS_BRANCH = 0;
@@ -239,8 +240,8 @@ function automatic void stress_fill_ls(bit sink);
     void'(stress_add_access(op, LDSP_LS_MODE_OFF, 20 + $urandom_range(3),
                             stress_offset(op, 'h1f0, 'h1f0), sink));
     default:
-    void'(stress_add_access(op, LDSP_LS_MODE_OFF, stress_base_reg(), stress_offset(op, 'h1f0, 'h1f0),
-                            sink));
+    void'(stress_add_access(op, LDSP_LS_MODE_OFF, stress_base_reg(),
+                            stress_offset(op, 'h1f0, 'h1f0), sink));
   endcase
 endfunction
 
@@ -385,6 +386,8 @@ function automatic void stress_overlap(int rb, int stores, bit keep_open, bit si
   op = stress_op(1);
   if (!stress_add_access(op, LDSP_LS_MODE_OFF, rb, stress_offset(op, center, 6), sink))
     stress_add(asm_ls_off(LDSP_LS_VLD, 0, rb, stress_offset(LDSP_LS_VLD, center, 6)));
+  op = stress_syls[0][26:23];
+  stress_held_dest = (op >= LDSP_LS_LB && op <= LDSP_LS_LW) ? int'(stress_syls[0][22:18]) : -1;
   if (!keep_open) void'(stress_end(40, sink));
 endfunction
 
@@ -420,8 +423,8 @@ function automatic void stress_hazard(bit allow_pointer);
       $urandom_range(1)) begin
     op = stress_op($urandom_range(1));
     stress_begin();
-    void'(stress_add_access(op, LDSP_LS_MODE_PM, dest, stress_increment(stress_pointer_agu(dest), op),
-                            0));
+    void'(stress_add_access(op, LDSP_LS_MODE_PM, dest,
+                            stress_increment(stress_pointer_agu(dest), op), 0));
     void'(stress_end(50));
   end else begin
     void'(stress_producer(dest, $urandom_range(3)));
@@ -437,15 +440,15 @@ function automatic void stress_hazard(bit allow_pointer);
     if ($urandom_range(3) == 0)
       void'(stress_add_access(op, LDSP_LS_MODE_OFF, dest, stress_offset(op, 'h100, 'h100), 0));
     else
-      void'(stress_add_access(op, LDSP_LS_MODE_PM, dest, stress_increment(stress_pointer_agu(dest), op),
-                              0));
+      void'(stress_add_access(op, LDSP_LS_MODE_PM, dest,
+                              stress_increment(stress_pointer_agu(dest), op), 0));
     void'(stress_end(50));
     /* verilator unroll_disable */
     for (int c = 0; c < chain; c++) begin
       op = stress_op($urandom_range(1));
       stress_begin();
-      void'(stress_add_access(op, LDSP_LS_MODE_PM, dest, stress_increment(stress_pointer_agu(dest), op),
-                              0));
+      void'(stress_add_access(op, LDSP_LS_MODE_PM, dest,
+                              stress_increment(stress_pointer_agu(dest), op), 0));
       void'(stress_end(50));
     end
     return;
@@ -518,18 +521,23 @@ endfunction
 
 // TRANSFERS
 // Bundle with the transfer syllable, after a held load or with the held load in it.
-function automatic int stress_transfer_bundle(logic [31:0] syl, bit preamble);
-  int pc;
+// With feed set, a branch compares the value of the held load before it.
+function automatic int stress_transfer_bundle(logic [31:0] syl, bit preamble, bit feed = 0);
   if (preamble && $urandom_range(1)) begin
     stress_overlap(stress_base_reg(), $urandom_range(1, 2), 1, 1);
     stress_add(syl);
     return stress_end(40, 1);
   end
-  if (preamble) stress_overlap(stress_base_reg(), $urandom_range(1, 2), 0, 0);
+  if (preamble) begin
+    stress_overlap(stress_base_reg(), $urandom_range(1, 2), 0, 0);
+    if (feed && stress_held_dest >= 0) begin
+      if (syl[28:23] == LDSP_SB_BEQ && syl[22:18] == syl[17:13]) syl[17:13] = 5'(stress_held_dest);
+      syl[22:18] = 5'(stress_held_dest);
+    end
+  end
   stress_begin();
   stress_add(syl);
-  pc = stress_end(50, 1);
-  return pc;
+  return stress_end(50, 1);
 endfunction
 
 function automatic logic [31:0] stress_branch_syl(int off, output bit certain);
@@ -564,7 +572,7 @@ function automatic void stress_branch_forward();
   int landing;
   int after;
   if ($urandom_range(1)) stress_nops_to($urandom_range(3));
-  at = stress_transfer_bundle(stress_branch_syl(0, certain), $urandom_range(1));
+  at = stress_transfer_bundle(stress_branch_syl(0, certain), $urandom_range(1), 1);
   after = asm_here();
   stress_shadow($urandom_range(3));
   landing = asm_here();
@@ -753,9 +761,11 @@ function automatic void stress_tables();
     iss_dmem[STRESS_TABLE+STRESS_T_VINDEX+2*i+1] = index[15:8];
     iss_dmem[STRESS_TABLE+STRESS_T_VBASE+2*i] = base[7:0];
     iss_dmem[STRESS_TABLE+STRESS_T_VBASE+2*i+1] = base[15:8];
-    stress_put_word(STRESS_TABLE + STRESS_T_BASE + 4 * i, STRESS_WINDOW + 4 * $urandom_range('h3ff));
+    stress_put_word(STRESS_TABLE + STRESS_T_BASE + 4 * i,
+                    STRESS_WINDOW + 4 * $urandom_range('h3ff));
     stress_put_word(STRESS_TABLE + STRESS_T_INDEX + 4 * i, 4 * $urandom_range('h1ff));
-    stress_put_word(STRESS_TABLE + STRESS_T_POINTER + 4 * i, STRESS_BLOCK0 + 8 * $urandom_range(63));
+    stress_put_word(STRESS_TABLE + STRESS_T_POINTER + 4 * i,
+                    STRESS_BLOCK0 + 8 * $urandom_range(63));
     stress_put_word(STRESS_TABLE + STRESS_T_POINTER + 'h40 + 4 * i,
                     STRESS_BLOCK1 + 8 * $urandom_range(63));
     stress_put_word(STRESS_TABLE + STRESS_T_COUNT + 4 * i, $urandom_range(4));
@@ -791,8 +801,9 @@ function automatic void stress_setup();
   /* verilator unroll_disable */
   for (int agu = 0; agu < 2; agu++) begin
     int mode = $urandom_range(2);
+    int value = (mode == LDSP_AGU_BITREV) ? (STRESS_BITREV_WIDTH << 4) | mode : mode;
     stress_agu_mode[agu] = mode;
-    void'(asm_b1(asm_movi(6, (mode == LDSP_AGU_BITREV) ? (STRESS_BITREV_WIDTH << 4) | mode : mode)));
+    void'(asm_b1(asm_movi(6, value)));
     void'(asm_b1(asm_mtc(agu ? LDSP_CR_AM1 : LDSP_CR_AM0, 6)));
   end
   /* verilator unroll_disable */
@@ -873,9 +884,10 @@ function automatic void stress_program(int items);
   stress_halt_pc = asm_b1(asm_halt());
   void'(asm_b1(asm_j(-1)));
   if (asm_here() > 'h2000) $fatal(1, "stress program runs into the DMA pages");
-  if ($test$plusargs("STRESS_LIST"))
+  if ($test$plusargs("STRESS_LIST")) begin
     /* verilator unroll_disable */
     for (int w = 0; w < asm_here() / 4; w++) $display("program %04h: %08h", 4 * w, iss_pmem[w]);
+  end
 endfunction
 
 // PIPELINE ACTIVITY PER CYCLE
@@ -898,7 +910,8 @@ always @(posedge clk or negedge rst_n) begin
     if (stress_recording) begin
       stress_hold_now = u_core.ls_hold_e1 === 1'b1;
       stress_last = (stress_busy_sum.size() == 0) ? 0 : stress_busy_sum[$];
-      while (longint'(stress_busy_sum.size()) < stress_stamp) stress_busy_sum.push_back(stress_last);
+      while (longint'(stress_busy_sum.size()) < stress_stamp)
+        stress_busy_sum.push_back(stress_last);
       stress_busy_sum.push_back(stress_last + int'(stress_hold_now || halted || stress_ptcm_busy ||
                                                     stress_inject_busy));
       stress_hold_total += int'(stress_hold_now);
@@ -939,7 +952,11 @@ endfunction
 // TAKEN-TRANSFER COST
 // The cost is the number of cycles between the commits of the transfer and of its target,
 // less one. With no E1 hold and no program TCM contention from five cycles before the
-// transfer commits to the commit of the target, every taken transfer must cost exactly 2.
+// transfer commits to the commit of the target, a taken transfer costs at most 2, and
+// exactly 2 when it committed the cycle after the bundle before it. A transfer that waited
+// in R for an operand of another slot may send its redirect while it waits, which hides part
+// of the cost. A transfer or target that replayed is left out, because the repair may hold a
+// line bank.
 function automatic void stress_penalties();
   int clean_count[STRESS_KINDS];
   int clean_low[STRESS_KINDS];
@@ -965,6 +982,7 @@ function automatic void stress_penalties();
     int cost;
     bit taken;
     bit clean;
+    bit waited;
     if (!stress_transfers.exists(pc)) continue;
     t = stress_transfers[pc];
     case (t.kind)
@@ -973,18 +991,21 @@ function automatic void stress_penalties();
       STRESS_LOOP_END: taken = next == t.target;
       default: taken = t.target < 0 || next == t.target;
     endcase
-    if (!taken || iss_commit_replays[k+1] != 0) continue;
+    if (!taken || iss_commit_replays[k] != 0 || iss_commit_replays[k+1] != 0) continue;
     if (stress_event_in(iss_commit_cycle[k], iss_commit_cycle[k+1])) continue;
     if (next >= HANDLER_PC) continue;
     cost = int'(iss_commit_cycle[k+1] - iss_commit_cycle[k]) - 1;
     clean = stress_busy(iss_commit_cycle[k] - 5, iss_commit_cycle[k+1]) == 0;
+    waited = k == 0 || iss_commit_cycle[k] - iss_commit_cycle[k-1] != 1;
     if (clean) begin
       clean_count[t.kind]++;
       if (cost < clean_low[t.kind]) clean_low[t.kind] = cost;
       if (cost > clean_high[t.kind]) clean_high[t.kind] = cost;
-      if (t.kind != STRESS_LOOP_END && cost != 2 && reported < 5) begin
-        fail($sformatf("%s at %04h to %04h committed at cycle %0d: cost %0d cycles with no E1 hold, expected 2",
-                       stress_kind_name[t.kind], pc, next, iss_commit_cycle[k], cost));
+      if (t.kind != STRESS_LOOP_END && (cost > 2 || (cost != 2 && !waited)) && reported < 5) begin
+        fail($sformatf("%s at %04h to %04h at cycle %0d, %0d after the one before: cost %0d, %s",
+                       stress_kind_name[t.kind], pc, next, iss_commit_cycle[k],
+                       (k == 0) ? 0 : iss_commit_cycle[k] - iss_commit_cycle[k-1], cost,
+                       waited ? "expected at most 2" : "expected 2"));
         reported++;
       end
     end else begin
@@ -995,7 +1016,7 @@ function automatic void stress_penalties();
   end
   /* verilator unroll_disable */
   for (int k = 0; k < STRESS_KINDS; k++)
-  $display("transfer cost %s: %0d without hold (%0d to %0d cycles), %0d with hold or contention (%0d to %0d)",
+  $display("transfer cost %s: %0d clean (%0d to %0d cycles), %0d held or contended (%0d to %0d)",
            stress_kind_name[k], clean_count[k], clean_count[k] ? clean_low[k] : 0,
            clean_count[k] ? clean_high[k] : 0, held_count[k], held_count[k] ? held_low[k] : 0,
            held_count[k] ? held_high[k] : 0);
@@ -1028,11 +1049,11 @@ task automatic stress_dma_phase(int kind, int length, output int seen[5]);
   stress_ptcm_busy = kind != STRESS_PHASE_DTCM;
   while (cycle < phase_end && !stress_stop_dma) begin
     if (axi_ar_q.size() + axi_r_q.size() < 2)
-      stress_dma_queue(kind == STRESS_PHASE_BOTH ? 1'($urandom_range(1)) : kind == STRESS_PHASE_PTCM,
-                       0);
+      stress_dma_queue(kind == STRESS_PHASE_BOTH ? 1'($urandom_range(1)) :
+                       kind == STRESS_PHASE_PTCM, 0);
     if (axi_w_q.size() + axi_b_q.size() < 2)
-      stress_dma_queue(kind == STRESS_PHASE_BOTH ? 1'($urandom_range(1)) : kind == STRESS_PHASE_PTCM,
-                       1);
+      stress_dma_queue(kind == STRESS_PHASE_BOTH ? 1'($urandom_range(1)) :
+                       kind == STRESS_PHASE_PTCM, 1);
     @(posedge clk);
   end
   axi_wait_idle();
@@ -1066,7 +1087,7 @@ task automatic stress_dma_run();
     for (int ch = 0; ch < 5; ch++) begin
       int wait_cycles = seen[ch] - stress_dma_idle[kind][ch];
       if (wait_cycles > stress_dma_worst) stress_dma_worst = wait_cycles;
-      check(wait_cycles <= 16, $sformatf("DMA %s beat waited %0d cycles beyond idle in the phase ending at cycle %0d, more than 16",
+      check(wait_cycles <= 16, $sformatf("DMA %s wait %0d cycles above idle, phase ending %0d",
                                          stress_channel[ch], wait_cycles, cycle));
     end
   end
@@ -1296,13 +1317,16 @@ task automatic test_stress(string flavour, int seed);
   check(replays == iss_replays, $sformatf("REPLAYS %0d, model %0d", replays, iss_replays));
   check(iss_trap_cycle.size() == 0, $sformatf("%0d traps in a program that raises none",
                                               iss_trap_cycle.size()));
+  check(stress_hold_total > 0, "no E1 hold in the whole run");
   inject_tell_model = 0;
   stress_penalties();
   $display("stress %s seed %0d: %0d bundles, %0d cycles, %0d E1 hold cycles, %0d DMA phases",
            flavour, seed, iss_commits, cycle - started, stress_hold_total, stress_dma_phases);
-  $display("stress %s seed %0d: %0d interrupts raised, %0d taken, %0d halts, %0d hot and %0d cold injections, %0d replays",
-           flavour, seed, stress_irq_events, iss_irqs, stress_halt_events, stress_hot_injections,
-           stress_cold_injections, iss_replays);
+  $display("stress %s seed %0d: %0d interrupts raised and %0d taken, %0d halts, %0d upsets",
+           flavour, seed, stress_irq_events, iss_irqs, stress_halt_events,
+           stress_hot_injections + stress_cold_injections);
+  $display("stress %s seed %0d: %0d upsets while halted, %0d while running, %0d replays",
+           flavour, seed, stress_hot_injections, stress_cold_injections, iss_replays);
   $display("MEASURE stress_dma_max_wait %0d", stress_dma_worst);
 endtask
 
