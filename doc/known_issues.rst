@@ -15,9 +15,18 @@ Targets not met or not measured
   forward through the address generator, the store-buffer overlap check, the
   data TCM bank grant and the E1 hold into issue, the taken-branch redirect,
   the program TCM arbiter and the AXI burst counters. The worst slack per
-  unit and the proposed RTL fixes are in ``doc/timing.rst``. No RTL change
-  for timing has been made yet. Clock tree synthesis, routing and hold repair
-  have not been run, so ``make pnr`` does not pass.
+  unit and the proposed RTL fixes are in ``doc/timing.rst``. The address
+  generator, bank set and overlap check now run in R, so the E1 hold comes
+  from E1 flops and the bank grant, but the core has not been placed and
+  timed again since. Clock tree synthesis, routing and hold repair have not
+  been run, so ``make pnr`` does not pass.
+- The taken-transfer redirect now leaves R before issue and selects between
+  target PCs registered in D, so the E1 hold and the squash no longer reach
+  the program TCM address (a Yosys fan-out selection finds no path). The
+  program TCM still forms the even-bank row of a two-line read from the line
+  after that select, so one 10-bit increment remains between the R compare
+  and the macro address pins. Placement timing has not been run again on
+  this change.
 - The upset campaign has not reached 10,000 runs. ``make campaign`` ran 594
   runs drawn in proportion to the bits of each array and 60 runs drawn evenly
   over the arrays, on the design before the last merge of the replay, scrubber
@@ -34,12 +43,19 @@ Targets not met or not measured
   top-level testbench's test process is about 18 MB of generated C++, because
   Verilator inlines every task call of the tests, so its C++ is compiled
   without optimization.
-- 45 of the 505 cover-point bins of ``make coverage`` are never hit, so tests
-  are missing for them. Most are meetings of a repair, an injection or a
-  scrubber read with another requester on one bank of either TCM, drain
-  poison, TREC overflow, a saturated error counter, interrupt lines 1 and 3
-  to 7, and some forwarding cases during an E1 hold. The coverage report lists
-  every line with a missed point.
+- No top-level test reaches one of the 500 cover-point bins: an error
+  counter saturating, which takes 2^32 events, because ERRCNT can only be
+  cleared from APB. For the same reason the saturating branch of the
+  error counters is a missed line.
+- The second entry of the repair sequencer is a missed line at top level.
+  The sequencer takes one word per replay, and a TCM repair is granted within
+  three cycles, so a second word never waits there (``dv/unit/ctrl`` drives
+  it with long grant delays).
+- One instance of the common FIFO takes a single entry in the whole
+  top-level suite, so its pointers never wrap there.
+- In a coverage run of this landing on a loaded machine, ``vec_readout`` and
+  ``scrub_dma_write`` ran past the 600 s limit that ``make coverage`` gives
+  each instrumented run, so the step failed and their data was lost.
 - The MAC unit testbench is not rebuilt for ``make coverage``, because its
   instrumented build takes longer than CI allows. The top-level tests reach
   99 to 100 % of the MAC files' lines and branches.
@@ -49,40 +65,15 @@ Failing tests
 
 These fail and are listed in ``dv/tests/known_fail.list``:
 
-- ``stress_mem_s2`` and ``stress_mem_s3``. A correctable upset injected into
-  one accumulator lane is followed by CMULR or CMULI on that accumulator. The
-  reference model counts both as accumulator reads, so it expects a replay and
-  an ACC event. The design writes only the lanes of the operation without
-  reading the accumulator, so it logs nothing and the flipped lane is
-  overwritten or found by a later read. The end state matches. The operation
-  table of the instruction set gives CMULR and CMULI no accumulator operand,
-  so the model's rule is the one in question. The specification does not say
-  which lanes CMACR, CMSUR, CMACI and CMSUI check.
-
-- ``scrub_meet_drain_dma``. A byte store is drained and a partial DMA write
-  lands on the same word after a correctable flip. The word ends with every
-  written byte and clean check bits, but no event is logged, because a
-  read-modify-write of the drain or of a partial DMA write corrects a
-  correctable word without reporting it.
-- ``formal_ldsp_ptcm_arb_upsets`` (``make formal``). With upsets the DMA wait
-  on a program TCM bank is not bounded by 16 cycles. The proof finds a DMA
-  read beat that waits behind two replays nine cycles apart, each keeping DMA
-  off the banks until its replay fetch, two repairs and two injections.
-  Without upsets the bound is proved. The data TCM has the rule that a beat
-  which has waited eight cycles ranks above injections and the internal
-  repair clients, and its proof with upsets passes to depth 22. The program
-  TCM arbiter does not have that rule yet.
+- ``weak_ptcm_merge_fix``. A partial DMA write to a program word that holds
+  a single flip writes the merged word corrected, but logs nothing. The
+  program TCM raises its write event (``pt_poison_ev``) only when the merge
+  read is uncorrectable, and the AXI port logs no write event for the
+  program TCM, so the correctable read of the merge is not reported.
 
 Weaknesses found
 ----------------
 
-- A partial DMA write that poisons both words of one beat reports one event,
-  because the write side of the AXI slave has one error slot. Both words are
-  poisoned. A read beat reports both words. Found by reading the DMA response
-  path.
-- Of the committed control words, two failing words are reported and
-  corrected per cycle. A third waits a cycle, and if a commit overwrites it
-  in that cycle its upset is never counted. Found by reading the design.
 - The fetch unit keeps one corrected program word. If a younger bundle finds
   another correctable word before the older bundle replays, the older one
   replays twice, which the replay limit still allows.
@@ -126,6 +117,10 @@ Weaknesses found
   accumulators never stall, so their producers are tracked by the MAC itself,
   by tag and accumulator index at each of its stages, instead of by a
   scoreboard entry.
+- ``vec_readout`` runs for 390 to 560 s of wall time in the top-level
+  testbench built without C++ optimization, close to the 600 s limit that
+  ``make test-top`` gives each test. On a loaded machine it can time out
+  with an empty log, although it passes when run alone.
 - Yosys crashed once (a thread stack overflow) and once spun for minutes in
   ``opt_clean`` on the flattened core during ``make elab``. ``make elab`` no
   longer runs ``opt_clean`` and raises the stack limit. The cause inside
