@@ -492,7 +492,14 @@ and at most two otherwise, because a transfer that waits in R for an operand
 of another slot may send its redirect while it waits. A
 scalar load in a transfer bundle writes only registers that no R-stage
 operand reads, so no target waits for it. The test prints the cost of every
-kind with and without a hold.
+kind with and without a hold. Loop-backs are timed and printed but not
+checked, because the loop start may wait for a result of the loop end.
+
+On the design with the address formed in R, the early redirect and the
+registered program TCM DMA grant, all 20 seeds pass in ``make test``. The
+longest DMA wait above the idle figure was 9 cycles, and every clean taken
+transfer cost two cycles or less (``stress_dma_max_wait`` and the
+``transfer cost`` lines of each log).
 
 Unit testbenches
 ----------------
