@@ -438,6 +438,7 @@ module ldsp_tb;
   `include "ldsp_tests_apb.svh"
   `include "ldsp_tests_scrub.svh"
   `include "ldsp_tests_campaign.svh"
+  `include "ldsp_tests_stress.svh"
   `include "ldsp_tests_e1time.svh"
   `include "ldsp_tests_ptdma.svh"
   `include "ldsp_tests_weak2.svh"
@@ -468,6 +469,7 @@ module ldsp_tb;
     if (!known) apb_test(name, known);
     if (!known) scrub_test(name, known);
     if (!known) campaign_test(name, known);
+    if (!known) stress_test(name, known);
     if (!known) e1time_test(name, known);
     if (!known) ptdma_test(name, known);
     if (!known) weak2_test(name, known);
