@@ -59,10 +59,12 @@ module ldsp_fetch_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
     redirect_r |-> fe_req_f1 && fe_redirect_f1 && (fe_line_f1 == target_line));
 
-  // The even-bank row comes with the line, one row on from an odd line.
+  // The even-bank row comes with the line, one row on from an odd line. A
+  // redirect's row and line come from D under parity, so an upset there
+  // breaks this by design and is caught at C instead.
   a_even_row :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fe_req_f1 |-> (fe_row_f1 == fe_line_f1[10:1] + {9'd0, fe_line_f1[0]}));
+    fe_req_f1 && !redirect_r |-> (fe_row_f1 == fe_line_f1[10:1] + {9'd0, fe_line_f1[0]}));
 
   // D STAGE
   a_length_range :
