@@ -1,17 +1,19 @@
 #!/usr/bin/env bash
 # Line, branch and cover-point coverage of the RTL over the top-level tests and the unit testbenches.
+# Usage: coverage.sh [merge]
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build=$(realpath -m "${BUILD:-build}")/coverage
-jobs=${JOBS:-2}
 target=90
 waivers=$root/dv/coverage/ldsp_coverage.vlt
 report=$build/report.txt
 known_list=$root/dv/tests/known_fail.list
-export root build
+# shellcheck source=dv/scripts/sim_env.sh
+. "$root/dv/scripts/sim_env.sh"
 
-rm -rf "$build/dat" "$build/unit" "$build/logs" "$build/annotated"
-mkdir -p "$build/dat" "$build/unit" "$build/logs" "$build/tb"
+mode=${1:-all}
+rm -rf "$build/annotated"
+mkdir -p "$build/logs"
 : > "$report"
 status=0
 
@@ -27,8 +29,6 @@ fail() {
 is_known() {
   [ -f "$known_list" ] && grep -qx "$1" <(sed 's/[[:space:]]*#.*//' "$known_list")
 }
-export -f is_known
-export known_list
 
 for tool in verilator verilator_coverage lcov genhtml python3; do
   command -v "$tool" > /dev/null || fail "missing tool $tool"
@@ -36,86 +36,41 @@ done
 [ -f "$waivers" ] || fail "missing exclusion file $waivers"
 [ $status -eq 0 ] || exit 1
 
-# Simulation builds: cached objects and light C++ optimization, as in CI
-if command -v ccache > /dev/null; then
-  export OBJCACHE=ccache CCACHE_DIR=${CCACHE_DIR:-$(dirname "$build")/ccache}
+# INSTRUMENTED RUNS
+# make test under LDSP_COVERAGE=1 leaves one data file per run, which CI then
+# merges here with "merge". Alone, this script runs both suites that way first.
+results=$(dirname "$build")/results
+if [ "$mode" != merge ]; then
+  SECONDS=0
+  rm -rf "$build/dat"
+  LDSP_COVERAGE=1 bash "$root/dv/scripts/run_suite.sh" unit > "$build/logs/unit.log" 2>&1
+  LDSP_COVERAGE=1 bash "$root/dv/scripts/run_suite.sh" top > "$build/logs/top.log" 2>&1
+  say "coverage runs took ${SECONDS}s"
 fi
-export OPT_FAST=${OPT_FAST:--O1} OPT_SLOW=${OPT_SLOW:--O0}
-export LDSP_VERILATOR_FLAGS="--coverage-line --coverage-user $waivers"
-
-# UNIT TESTBENCHES
-# The netlist check of dv/unit/tmr runs no Verilator model, so it has no
-# coverage. The MAC testbench is left out because its instrumented build alone
-# takes longer than CI allows, and the top-level tests already reach every line
-# and branch of the MAC files.
-run_unit() {
-  local dir=$1 unit work rc
-  unit=$(basename "$dir")
-  work=$build/unit/$unit
-  mkdir -p "$work"
-  (cd "$work" && timeout 1200 bash "$dir/run.sh" "$work" > "$build/logs/unit_$unit.log" 2>&1)
-  rc=$?
-  if [ -f "$work/coverage.dat" ]; then
-    cp "$work/coverage.dat" "$build/dat/unit_$unit.dat"
-    echo "ran unit_$unit $rc"
-  else
-    echo "nodata unit_$unit $rc"
-  fi
-}
-export -f run_unit
-
-SECONDS=0
-units=$(grep -lE 'verilator|ldsp_unit_run' "$root"/dv/unit/*/run.sh | grep -v /vmac/ | xargs -n 1 dirname)
-echo "$units" | xargs -P "$jobs" -n 1 bash -c 'run_unit "$0"' > "$build/unit_raw.txt" &
-unit_pid=$!
-
-# TOP-LEVEL TESTBENCH
-if ! (cd "$root" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      -Wno-MULTIDRIVEN --x-initial unique --x-assign unique -O2 -j "$jobs" \
-      $LDSP_VERILATOR_FLAGS --top-module ldsp_tb -f rtl/ldsp_core.f -f dv/ldsp_tb.f \
-      dv/bind/ldsp_cover.sv -Mdir "$build/tb" -o Vldsp_tb) > "$build/logs/tb_build.log" 2>&1; then
-  tail -30 "$build/logs/tb_build.log"
-  fail "top-level testbench does not build"
-  wait $unit_pid
-  exit 1
-fi
-
-run_top() {
-  local name=$1 seed=$2 rc
-  (cd "$root" && timeout 600 "$build/tb/Vldsp_tb" +TEST="$name" +verilator+seed+"$seed" \
-    +verilator+rand+reset+2 +sram_seed="$seed" \
-    +verilator+coverage+file+"$build/dat/top_$name.dat") > "$build/logs/$name.log" 2>&1
-  rc=$?
-  if [ -f "$build/dat/top_$name.dat" ]; then
-    echo "ran $name $rc"
-  else
-    echo "nodata $name $rc"
-  fi
-}
-export -f run_top
-
-sed 's/[[:space:]]*#.*//;/^$/d' "$root/dv/tests/ldsp_tests.list" | awk '{print $1, ($2 == "" ? 1 : $2)}' \
-  | xargs -P "$jobs" -n 2 bash -c 'run_top "$0" "$1"' > "$build/top_raw.txt"
-wait $unit_pid
-say "coverage runs took ${SECONDS}s"
 
 # RUN CHECK
 # A failing test still gives coverage. A crash, a time-out or a run without
 # data fails the target unless the test is a listed known failure.
 runs=0
-while read -r kind name rc; do
+if ! grep -qx "PASS tb_build" "$results/tb_build.txt" 2> /dev/null; then
+  fail "top-level testbench did not build"
+fi
+while read -r result name rc data; do
   runs=$((runs + 1))
-  if [ "$kind" = nodata ] || [ "$rc" -ge 124 ]; then
+  if [ "$data" != yes ] || [ "$rc" -ge 124 ]; then
     if is_known "$name"; then
       say "known failure without coverage data: $name"
+    elif grep -qw "${name#unit_}" <<< "$ldsp_uncovered_units"; then
+      continue
     else
       fail "run $name crashed, timed out or wrote no data (exit $rc)"
     fi
-  elif [ "$rc" -ne 0 ]; then
+  elif [ "$result" != PASS ]; then
     say "test failed, its coverage is kept: $name"
   fi
-done < <(cat "$build/unit_raw.txt" "$build/top_raw.txt")
+done < <(cat "$results/unit.raw" "$results/top.raw" 2> /dev/null)
 [ $runs -gt 0 ] || fail "no run recorded"
+ls "$build"/dat/*.dat > /dev/null 2>&1 || { fail "no coverage data"; exit 1; }
 
 # MERGE
 # Unit builds name files by absolute path and the top level by relative path,

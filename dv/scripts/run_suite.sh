@@ -1,90 +1,142 @@
 #!/usr/bin/env bash
 # Run the unit testbenches or the top-level tests and record one line per test.
-# Usage: run_suite.sh unit|top
+# Usage: run_suite.sh unit|top|build|tests (top is build, then tests)
+# With LDSP_COVERAGE=1 every run is instrumented and leaves its data in $BUILD/coverage/dat.
 set -u
 kind=$1
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build=$(realpath -m "${BUILD:-build}")
+export BUILD=$build
 jobs=${JOBS:-2}
 results=$build/results
-mkdir -p "$results"
-out=$results/$kind.txt
-: > "$out"
+dat=$build/coverage/dat
 known_list=$root/dv/tests/known_fail.list
+# shellcheck source=dv/scripts/sim_env.sh
+. "$root/dv/scripts/sim_env.sh"
+mkdir -p "$results"
 
 is_known() {
   [ -f "$known_list" ] && grep -qx "$1" <(sed 's/[[:space:]]*#.*//' "$known_list")
 }
 
-record() {  # name status
-  local name=$1 status=$2
-  if [ "$status" = PASS ]; then
-    echo "PASS $name" >> "$out"
-  elif is_known "$name"; then
-    echo "KNOWN $name" >> "$out"
-  else
-    echo "FAIL $name" >> "$out"
-  fi
-  echo "$status $name"
-}
-
-if [ "$kind" = unit ]; then
-  mkdir -p "$build/unit"
-  run_unit() {
-    local dir=$1 unit
-    unit=$(basename "$dir")
-    local log=$build/unit/$unit.log
-    if [ -f "$dir/run.sh" ] && timeout 900 bash "$dir/run.sh" "$build/unit/$unit" > "$log" 2>&1 \
-       && grep -q PASS "$log" && ! grep -q FAIL "$log"; then
-      echo "PASS unit_$unit"
+# Raw lines are "status name exit data"; data says whether a coverage file was written.
+record() {  # raw out
+  local status name rc data
+  : > "$2"
+  while read -r status name rc data; do
+    if [ "$status" = PASS ]; then
+      echo "PASS $name" >> "$2"
+    elif is_known "$name"; then
+      echo "KNOWN $name" >> "$2"
     else
-      echo "FAIL unit_$unit"
+      echo "FAIL $name" >> "$2"
     fi
-  }
-  export -f run_unit
-  export build
-  ls -d "$root"/dv/unit/*/ | xargs -P "$jobs" -n 1 bash -c 'run_unit "$0"' > "$results/unit_raw.txt"
-  while read -r status name; do
-    record "$name" "$status"
-    [ "$status" = PASS ] || tail -5 "$build/unit/${name#unit_}.log"
-  done < "$results/unit_raw.txt"
-  exit 0
-fi
+    echo "$status $name"
+  done < "$1"
+}
 
-# TOP-LEVEL TESTS
-tbdir=$build/tb
-mkdir -p "$tbdir"
-if command -v ccache > /dev/null; then
-  export OBJCACHE=ccache CCACHE_DIR=$build/ccache
-fi
-if ! (cd "$root" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      -Wno-MULTIDRIVEN --x-initial unique --x-assign unique -O2 -j "$jobs" \
-      --top-module ldsp_tb -f rtl/ldsp_core.f -f dv/ldsp_tb.f \
-      -Mdir "$tbdir" -o Vldsp_tb) > "$tbdir/build.log" 2>&1; then
-  tail -30 "$tbdir/build.log"
-  record tb_build FAIL
-  exit 0
-fi
-record tb_build PASS
-
-list=$root/dv/tests/ldsp_tests.list
-mkdir -p "$build/logs"
-run_one() {
-  local name=$1 seed=$2
-  timeout 600 "$tbdir/Vldsp_tb" +TEST="$name" +verilator+seed+"$seed" \
-    +verilator+rand+reset+2 +sram_seed="$seed" > "$build/logs/$name.log" 2>&1
-  local rc=$?
-  if [ $rc -eq 0 ] && grep -q "TEST $name PASS" "$build/logs/$name.log"; then
-    echo "PASS $name"
+# UNIT TESTBENCHES
+# Each runs from its own build folder, so a coverage file named by default lands there.
+run_unit() {
+  local dir=$1 unit work log rc status=FAIL data=no
+  unit=$(basename "$dir")
+  work=$build/unit/$unit
+  log=$build/unit/$unit.log
+  mkdir -p "$work"
+  rm -f "$work/coverage.dat" "$dat/unit_$unit.dat"
+  if [ -f "$dir/run.sh" ]; then
+    (cd "$work" && LDSP_VERILATOR_FLAGS=$(ldsp_verilator_flags "$unit") \
+      timeout 900 bash "$dir/run.sh" "$work") > "$log" 2>&1
+    rc=$?
   else
-    echo "FAIL $name"
+    rc=127
+  fi
+  if [ $rc -eq 0 ] && grep -q PASS "$log" && ! grep -q FAIL "$log"; then
+    status=PASS
+  fi
+  if [ -f "$work/coverage.dat" ]; then
+    mv "$work/coverage.dat" "$dat/unit_$unit.dat"
+    data=yes
+  fi
+  echo "$status unit_$unit $rc $data"
+}
+
+units() {
+  mkdir -p "$build/unit" "$dat"
+  export -f run_unit ldsp_verilator_flags
+  export build dat ldsp_cover_waivers ldsp_uncovered_units
+  # longest builds first
+  local dirs=() dir
+  for dir in vmac iss lsu; do
+    [ -d "$root/dv/unit/$dir" ] && dirs+=("$root/dv/unit/$dir/")
+  done
+  for dir in "$root"/dv/unit/*/; do
+    grep -qxF "$dir" <(printf '%s\n' "${dirs[@]}") || dirs+=("$dir")
+  done
+  printf '%s\n' "${dirs[@]}" | xargs -P "$jobs" -n 1 bash -c 'run_unit "$0"' > "$results/unit.raw"
+  record "$results/unit.raw" "$results/unit.txt"
+  grep -v '^PASS' "$results/unit.raw" | while read -r _ name _; do
+    tail -5 "$build/unit/${name#unit_}.log"
+  done
+}
+
+# TOP-LEVEL TESTBENCH
+tbdir=$build/tb
+
+build_tb() {
+  rm -f "$results/tb_build.txt"
+  mkdir -p "$tbdir"
+  if (cd "$root" && ldsp_build_tb "$tbdir" "$jobs") > "$tbdir/build.log" 2>&1; then
+    echo "PASS tb_build" | tee "$results/tb_build.txt"
+  else
+    tail -30 "$tbdir/build.log"
+    echo "FAIL tb_build" | tee "$results/tb_build.txt"
   fi
 }
-export -f run_one
-export tbdir build
-sed 's/[[:space:]]*#.*//;/^$/d' "$list" | awk '{print $1, ($2 == "" ? 1 : $2)}' \
-  | xargs -P "$jobs" -n 2 bash -c 'run_one "$0" "$1"' > "$results/top_raw.txt"
-while read -r status name; do
-  record "$name" "$status"
-done < "$results/top_raw.txt"
+
+run_one() {
+  local name=$1 seed=$2 rc status=FAIL data=no cover=()
+  if [ "${LDSP_COVERAGE:-0}" = 1 ]; then
+    rm -f "$dat/top_$name.dat"
+    cover=(+verilator+coverage+file+"$dat/top_$name.dat")
+  fi
+  (cd "$root" && timeout 600 "$tbdir/Vldsp_tb" +TEST="$name" +verilator+seed+"$seed" \
+    +verilator+rand+reset+2 +sram_seed="$seed" "${cover[@]}") > "$build/logs/$name.log" 2>&1
+  rc=$?
+  if [ $rc -eq 0 ] && grep -q "TEST $name PASS" "$build/logs/$name.log"; then
+    status=PASS
+  fi
+  [ -f "$dat/top_$name.dat" ] && data=yes
+  echo "$status $name $rc $data"
+}
+
+tests() {
+  if [ ! -f "$results/tb_build.txt" ]; then
+    echo "FAIL tb_build" > "$results/top.txt"
+    return
+  elif ! grep -qx "PASS tb_build" "$results/tb_build.txt"; then
+    : > "$results/top.txt"
+    return
+  fi
+  mkdir -p "$build/logs" "$dat"
+  export -f run_one
+  export tbdir build dat root
+  sed 's/[[:space:]]*#.*//;/^$/d' "$root/dv/tests/ldsp_tests.list" | awk '{print $1, ($2 == "" ? 1 : $2)}' \
+    | xargs -P "$jobs" -n 2 bash -c 'run_one "$0" "$1"' > "$results/top.raw"
+  record "$results/top.raw" "$results/top.txt"
+}
+
+case $kind in
+  unit) units ;;
+  build) build_tb ;;
+  tests) tests ;;
+  top)
+    build_tb
+    tests
+    ;;
+  *)
+    echo "usage: $0 unit|top|build|tests" >&2
+    exit 2
+    ;;
+esac
 exit 0

@@ -21,7 +21,8 @@ if ! verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
   echo FAIL
   exit 1
 fi
-"$build/obj_lsu/Vldsp_lsu_tb" ${LSU_ARGS:-} +seed="${SEED:-1}" +sram_seed="${SEED:-1}" >"$build/lsu_sim.log" 2>&1
+"$build/obj_lsu/Vldsp_lsu_tb" ${LSU_ARGS:-} +seed="${SEED:-1}" +sram_seed="${SEED:-1}" \
+  +verilator+coverage+file+"$build/coverage.dat" >"$build/lsu_sim.log" 2>&1
 status=$?
 tail -n 12 "$build/lsu_sim.log"
 if [ "$status" -eq 0 ] && grep -qx PASS "$build/lsu_sim.log"; then
