@@ -7,22 +7,17 @@ cd "$root"
 export BUILD=$(realpath -m "${BUILD:-build}")
 export JOBS=${JOBS:-$(nproc)}
 
-# Simulation builds: cached objects, and no C++ optimization of the model,
-# because the generated code is large and each run is short. The top-level
-# testbench's test process alone is about 18 MB of C++, which takes many minutes
-# to optimize.
-if command -v ccache > /dev/null; then
-  export OBJCACHE=ccache CCACHE_DIR=$BUILD/ccache
-fi
-export OPT_FAST=${OPT_FAST:--O0} OPT_SLOW=${OPT_SLOW:--O0}
-# The generated makefiles assign their own levels, so these go in as make
-# command-line variables.
-export MAKEFLAGS="${MAKEFLAGS:-} OPT_FAST=$OPT_FAST OPT_SLOW=$OPT_SLOW"
-rm -rf "$BUILD/results"
-mkdir -p "$BUILD/results"
+# Every simulation is instrumented, so the tests and the coverage come from one
+# run, and the mutant copies reuse the objects of these builds.
+export LDSP_COVERAGE=1
+# shellcheck source=dv/scripts/sim_env.sh
+. dv/scripts/sim_env.sh
+rm -rf "$BUILD/results" "$BUILD/coverage/dat"
+mkdir -p "$BUILD/results" "$BUILD/coverage/dat"
 res=$BUILD/results/checks.txt
 times=$BUILD/ci_times.txt
 : > "$times"
+begin=$SECONDS
 
 check() {  # name command...
   local name=$1; shift
@@ -38,19 +33,41 @@ timed() {  # name command...
   local name=$1 start=$SECONDS
   shift
   "$@"
-  echo "$name $((SECONDS - start))s" >> "$times"
+  printf '%-15s %5ss, from %ss\n' "$name" $((SECONDS - start)) $((start - begin)) >> "$times"
 }
 
+# The top-level testbench builds while the short steps run, because most of its
+# build is the one large file of its test process on a single core. The proofs
+# and the mutants run beside the tests at a lower priority, so that they take
+# only the cores the tests leave idle.
+timed tb_build bash dv/scripts/run_suite.sh build > "$BUILD/tb_build.log" 2>&1 &
+tb_pid=$!
 timed lint_verilator check lint_verilator make -s lint-verilator
 timed lint_slang check lint_slang make -s lint-slang
 timed elab check elab make -s elab
+timed formal nice -n 10 bash dv/scripts/formal.sh > "$BUILD/formal.log" 2>&1 &
+formal_pid=$!
 timed test_unit bash dv/scripts/run_suite.sh unit
-timed test_top bash dv/scripts/run_suite.sh top
-timed coverage check coverage bash dv/scripts/coverage.sh
+wait $tb_pid
+cat "$BUILD/tb_build.log"
+
+# The mutant copies reuse the objects of the test builds, which are all in the cache now.
+timed mutants nice -n 10 bash dv/scripts/mutants.sh run > "$BUILD/mutants.log" 2>&1 &
+mutants_pid=$!
+timed test_top bash dv/scripts/run_suite.sh tests
+timed coverage check coverage bash dv/scripts/coverage.sh merge
 sed -n '/^RTL lines/,/Total:/p' "$BUILD/coverage/report.txt" 2> /dev/null
 grep -E '^(MISS|MET)' "$BUILD/coverage/report.txt" 2> /dev/null
-timed formal bash dv/scripts/formal.sh
-timed mutants bash dv/scripts/mutants.sh run
-echo "step times:"
+wait $formal_pid
+cat "$BUILD/formal.log"
+wait $mutants_pid
+cat "$BUILD/mutants.log"
+
+# A step that recorded nothing did not run, which fails
+for step in tb_build unit top formal mutants; do
+  grep -q . "$BUILD/results/$step.txt" 2> /dev/null || echo "FAIL ${step}_results" | tee -a "$res"
+done
+echo "step times (the top-level build, the proofs and the mutants overlap the steps beside them):"
 sed 's/^/  /' "$times"
+echo "  total           $((SECONDS - begin))s"
 bash dv/scripts/summary.sh

@@ -94,13 +94,14 @@ build_tb() {
   fi
 }
 
+# The longest test (vec_readout) runs over 300,000 cycles and takes minutes when instrumented.
 run_one() {
   local name=$1 seed=$2 rc status=FAIL data=no cover=()
   if [ "${LDSP_COVERAGE:-0}" = 1 ]; then
     rm -f "$dat/top_$name.dat"
     cover=(+verilator+coverage+file+"$dat/top_$name.dat")
   fi
-  (cd "$root" && timeout 600 "$tbdir/Vldsp_tb" +TEST="$name" +verilator+seed+"$seed" \
+  (cd "$root" && timeout 900 "$tbdir/Vldsp_tb" +TEST="$name" +verilator+seed+"$seed" \
     +verilator+rand+reset+2 +sram_seed="$seed" "${cover[@]}") > "$build/logs/$name.log" 2>&1
   rc=$?
   if [ $rc -eq 0 ] && grep -q "TEST $name PASS" "$build/logs/$name.log"; then
