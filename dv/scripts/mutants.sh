@@ -6,6 +6,8 @@ table=$root/dv/mutants/mutants.tsv
 build=$(realpath -m "${BUILD:-build}")
 jobs=${JOBS:-$(($(nproc) / 2))}
 limit=${MUTANT_TIMEOUT:-900}
+# shellcheck source=dv/scripts/sim_env.sh
+. "$root/dv/scripts/sim_env.sh"
 
 read -r -d '' helper << 'EOF'
 import os, re, sys
@@ -96,6 +98,11 @@ elif mode == "pick":
                          f"{name} -> {new or 'removed'}", text, mutated, test, "waiting", ""]))
         count[kind] += 1
         per_file[path] = per_file.get(path, 0) + 1
+elif mode == "missing":
+    for row in rows(sys.argv[2]):
+        target = os.path.join(sys.argv[3], row[2])
+        if not os.path.exists(target) or row[6] not in open(target).read().split("\n"):
+            print(row[0], row[9], row[2])
 elif mode == "apply":
     row = next(r for r in rows(sys.argv[2]) if r[0] == sys.argv[3])
     target = os.path.join(sys.argv[4], row[2])
@@ -145,14 +152,13 @@ draw() {
 
 # one mutant in its own copy of the tree
 mutant() {
-  local id=$1 work=$build/mutants/$1 tests test bin status result=survived ran=0
+  local id=$1 work=$build/mutants/$1 tests test bin status result=survived ran=0 seed flags
   SECONDS=0
-  export CCACHE_BASEDIR=$work
   rm -rf "$work"
   mkdir -p "$work"
   rsync -a --exclude /.git --exclude /build --exclude "/${build#"$root"/}" "$root/" "$work/tree/"
   if ! tests=$(/usr/bin/python3 -c "$helper" apply "$table" "$id" "$work/tree"); then
-    echo "gone $id"
+    echo "gone $id 0s: its old line is no longer in the file, so the row must leave the table and be redrawn"
     return
   fi
 
@@ -160,7 +166,10 @@ mutant() {
   if [ "${tests%% *}" = equivalent ]; then
     ln -s "$root" "$work/gold"
     ln -s tree "$work/gate"
-    if (cd "$work" && timeout "$limit" eqy -f -j 2 "$root/dv/mutants/mutant_$id.eqy") > "$work/eqy.log" 2>&1; then
+    if [ ! -f "$root/dv/mutants/mutant_$id.eqy" ]; then
+      echo "unproved $id ${SECONDS}s no dv/mutants/mutant_$id.eqy"
+    elif (cd "$work" && timeout "$limit" eqy -f -j 2 "$root/dv/mutants/mutant_$id.eqy") > "$work/eqy.log" 2>&1 \
+       && grep -q "Successfully proved designs equivalent" "$work/eqy.log"; then
       echo "equivalent $id ${SECONDS}s eqy"
     else
       echo "unproved $id ${SECONDS}s eqy"
@@ -169,6 +178,8 @@ mutant() {
   fi
   tests=${tests#* }
 
+  # The tests run in the order of the row, the killing test first, and the
+  # first kill ends the row.
   for test in $tests; do
     # A listed failure fails on the design itself, so it would kill every mutant
     if sed 's/[[:space:]]*#.*//' "$root/dv/tests/known_fail.list" 2> /dev/null | grep -qx "$test"; then
@@ -177,17 +188,20 @@ mutant() {
     ran=1
     if [ "${test#dv/unit/}" != "$test" ]; then
       bin=$work/${test##*/}
-      timeout "$limit" bash "$work/tree/$test/run.sh" "$bin" > "$bin.log" 2>&1
+      flags=$(ldsp_verilator_flags "${test##*/}")
+      mkdir -p "$bin"
+      (cd "$bin" && LDSP_VERILATOR_FLAGS=$flags timeout "$limit" bash "$work/tree/$test/run.sh" "$bin") \
+        > "$bin.log" 2>&1
       status=$?
     else
       bin=$work/tb
       if [ ! -d "$bin" ]; then
-        (cd "$work/tree" && timeout "$limit" verilator --binary --timing --assert -Wno-fatal \
-          -Wno-lint -Wno-style -Wno-MULTIDRIVEN --x-initial unique --x-assign unique -O2 -j 2 \
-          --top-module ldsp_tb -f rtl/ldsp_core.f -f dv/ldsp_tb.f -Mdir "$bin" -o Vldsp_tb) \
+        (cd "$work/tree" && timeout "$limit" bash -c 'ldsp_build_tb "$0" 4' "$bin") \
           > "$bin.log" 2>&1 || [ $? -ne 124 ] || { result=timeout; break; }
       fi
-      timeout "$limit" "$bin/Vldsp_tb" +TEST="$test" +verilator+rand+reset+2 > "$work/$test.log" 2>&1
+      seed=$(sed 's/[[:space:]]*#.*//' "$root/dv/tests/ldsp_tests.list" | awk -v t="$test" '$1 == t {print ($2 == "" ? 1 : $2); exit}')
+      (cd "$work" && timeout "$limit" "$bin/Vldsp_tb" +TEST="$test" +verilator+seed+"${seed:-1}" \
+        +verilator+rand+reset+2 +sram_seed="${seed:-1}") > "$work/$test.log" 2>&1
       status=$?
       [ $status -eq 0 ] && ! grep -q "TEST $test PASS" "$work/$test.log" && status=1
       grep -q "unknown test" "$work/$test.log" && status=127
@@ -210,23 +224,43 @@ mutant() {
 }
 
 run() {
-  local out=$build/results/mutants.txt result id time test failed=0
+  local out=$build/results/mutants.txt result id time test failed=0 waived joined order
   mkdir -p "$build/results" "$build/mutants"
   : > "$out"
   if [ ! -f "$table" ]; then
     echo "FAIL mutant_table" | tee -a "$out"
     return 1
   fi
-  export -f mutant
-  export helper table build root limit
+  export -f mutant ldsp_verilator_flags ldsp_build_tb
+  export helper table build root limit ldsp_cover_waivers ldsp_uncovered_units
 
-  # Every copy compiles from relative paths below its own folder, so one
-  # object cache serves the copies and the unmutated builds.
-  if command -v ccache > /dev/null; then
-    export OBJCACHE=ccache CCACHE_DIR=${CCACHE_DIR:-$build/ccache} CCACHE_NOHASHDIR=1
+  # The table must keep thirty rows that are run and at most two waived.
+  waived=$(awk -F'\t' '/^[0-9]/ && $10 == "waived"' "$table" | wc -l)
+  joined=$(awk -F'\t' '/^[0-9]/ && $10 ~ /^(joined|equivalent)$/' "$table" | wc -l)
+  if [ "$waived" -gt 2 ] || [ "$joined" -ne 30 ]; then
+    echo "FAIL mutant_table: $joined rows are run and $waived waived, where 30 and at most 2 are required" \
+      | tee -a "$out"
+    failed=1
   fi
-  export OPT_FAST=${OPT_FAST:--O1} OPT_SLOW=${OPT_SLOW:--O0}
-  awk -F'\t' '/^[0-9]/ && $10 !~ /joined|equivalent/ { print $10, $1, $9 }' "$table"
+  awk -F'\t' '/^[0-9]/ && $10 !~ /^(joined|equivalent)$/ { print $10, $1, $9 }' "$table"
+
+  # A row whose old line has changed no longer applies. A run row fails below
+  # when its copy is made, and a row that is not run fails here.
+  while read -r id status file; do
+    case $status in
+      joined | equivalent) ;;
+      *)
+        echo "gone $id: its old line is no longer in $file, so the row must leave the table and be redrawn"
+        echo "FAIL mutant_$id" >> "$out"
+        failed=1
+        ;;
+    esac
+  done < <(/usr/bin/python3 -c "$helper" missing "$table" "$root")
+
+  # Top-level rows and proofs first, then the MAC testbench, because they take longest
+  order=$(awk -F'\t' -v only=" $* " '/^[0-9]/ && $10 ~ /^(joined|equivalent)$/ && (only == "  " || index(only, " " $1 " ")) {
+            print ($9 !~ /^dv\/unit/ || $10 == "equivalent") ? 0 : ($9 ~ /vmac/ ? 1 : 2), $1 }' "$table" \
+    | sort -s -k1,1n | cut -d' ' -f2)
 
   SECONDS=0
   while read -r result id time test; do
@@ -237,8 +271,7 @@ run() {
       echo "FAIL mutant_$id" >> "$out"
       failed=1
     fi
-  done < <(awk -F'\t' -v only=" $* " '/^[0-9]/ && $10 ~ /joined|equivalent/ && (only == "  " || index(only, " " $1 " ")) { print $1 }' "$table" \
-    | xargs -P "$jobs" -n 1 bash -c 'mutant "$0"')
+  done < <(echo "$order" | xargs -r -P "$jobs" -n 1 bash -c 'mutant "$0"')
   echo "mutants done in ${SECONDS}s"
   return $failed
 }
