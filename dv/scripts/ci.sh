@@ -36,38 +36,36 @@ timed() {  # name command...
   printf '%-15s %5ss, from %ss\n' "$name" $((SECONDS - start)) $((start - begin)) >> "$times"
 }
 
-# The top-level testbench builds while the short steps run, because most of its
-# build is the one large file of its test process on a single core. The proofs
-# and the mutants run beside the tests at a lower priority, so that they take
-# only the cores the tests leave idle.
+# The top-level testbench builds while the short steps, the unit tests and the
+# proofs run, because most of its build is the one large file of its test
+# process on a single core.
 timed tb_build bash dv/scripts/run_suite.sh build > "$BUILD/tb_build.log" 2>&1 &
 tb_pid=$!
 timed lint_verilator check lint_verilator make -s lint-verilator
 timed lint_slang check lint_slang make -s lint-slang
 timed elab check elab make -s elab
-timed formal nice -n 10 bash dv/scripts/formal.sh > "$BUILD/formal.log" 2>&1 &
+timed formal bash dv/scripts/formal.sh > "$BUILD/formal.log" 2>&1 &
 formal_pid=$!
 timed test_unit bash dv/scripts/run_suite.sh unit
 wait $tb_pid
 cat "$BUILD/tb_build.log"
-
-# The mutant copies reuse the objects of the test builds, which are all in the cache now.
-timed mutants nice -n 10 bash dv/scripts/mutants.sh run > "$BUILD/mutants.log" 2>&1 &
-mutants_pid=$!
 timed test_top bash dv/scripts/run_suite.sh tests
 timed coverage check coverage bash dv/scripts/coverage.sh merge
 sed -n '/^RTL lines/,/Total:/p' "$BUILD/coverage/report.txt" 2> /dev/null
 grep -E '^(MISS|MET)' "$BUILD/coverage/report.txt" 2> /dev/null
 wait $formal_pid
 cat "$BUILD/formal.log"
-wait $mutants_pid
-cat "$BUILD/mutants.log"
+
+# The mutant copies reuse the objects of the test builds from the cache. They
+# run after the tests, because a mutant that waits for a core runs into its
+# wall-clock limit.
+timed mutants bash dv/scripts/mutants.sh run
 
 # A step that recorded nothing did not run, which fails
 for step in tb_build unit top formal mutants; do
   grep -q . "$BUILD/results/$step.txt" 2> /dev/null || echo "FAIL ${step}_results" | tee -a "$res"
 done
-echo "step times (the top-level build, the proofs and the mutants overlap the steps beside them):"
+echo "step times (the top-level build and the proofs overlap the steps beside them):"
 sed 's/^/  /' "$times"
 echo "  total           $((SECONDS - begin))s"
 bash dv/scripts/summary.sh
