@@ -372,9 +372,10 @@ When several events arrive in one cycle, all of them count in ERRCNT,
 OVERFLOW is set, and ELOG keeps the highest-ranked one: a precise trap first,
 then an uncorrectable event, and among equals the first of commit,
 control-register check, AXI, data TCM drain, program TCM write, store buffer,
-scrubber and fatal halt. The committed PC and control registers report at
-most two failing words in one cycle. A third one is reported in a later
-cycle, unless a commit overwrites it first.
+scrubber and fatal halt. Every failing word of the committed PC and control
+registers counts in the cycle it is found, and every correctable one is
+corrected in that cycle. Among them ELOG keeps the lowest uncorrectable word,
+or else the lowest correctable one.
 An event that causes a precise ECC trap also writes the trap record (TREC).
 TREC is written only when its VALID bit is clear. A trap while it is set only
 sets TREC OVERFLOW, so the first trap's record is kept until software clears
@@ -512,7 +513,11 @@ strobes set still rewrites the program word corrected, or poisons it when it
 is uncorrectable. A read-modify-write
 corrects the word it reads, merges the new bytes, re-encodes and writes, and
 holds the bank from the read to the write so that nothing else can land in
-between.
+between. A word that it reads correctable is logged (source DMA, UE clear),
+and the beat answers OKAY. When both words of a data TCM beat fail, both are
+logged and counted, and ELOG ends with the uncorrectable one, or with the
+lower word when both are of one kind. Events of later beats may be logged
+before them.
 
 Reads always read whole 64-bit words. A correctable error is corrected in the
 returned data, logged (source DMA) and the beat answers OKAY, and the stored
@@ -529,7 +534,13 @@ channels are independent, and there is no ordering between them.
 
 Every DMA beat must wait for its bank no more than 16 cycles, and the port
 must sustain at least a quarter of 512 MB/s (128 MB/s) under continuous
-unaligned vector traffic from the core.
+unaligned vector traffic from the core. A beat's wait counts the cycles in
+which it is presented to its TCM and refused, from its first presentation to
+its grant. Each channel presents one beat at a time, in burst order, and a
+refused beat stays presented unchanged. With no competing requester a channel
+moves one beat per cycle, and a beat is presented two cycles after its
+address handshake (its write data permitting). Read data reaches the R
+channel three cycles after the beat's grant.
 
 The poison rule
 ~~~~~~~~~~~~~~~
@@ -551,7 +562,11 @@ code word. The scrubber leaves an uncorrectable word unchanged.
 A sub-word store reads the words it partly overwrites while it executes, as a
 load does. If that read is uncorrectable the store traps precisely and writes
 nothing. The merge at drain time uses a fresh read, so DMA data written to the
-other bytes of the word in between is kept.
+other bytes of the word in between is kept. When that fresh read is
+correctable, the word is logged (array DTCM, source DRAIN, UE clear) and
+written corrected with the new bytes. A drain has at most two partial words,
+and when both fail in one drain ELOG ends with the uncorrectable one, or with
+the one in the lower bank when both are of one kind.
 
 Requests that meet
 ------------------
@@ -617,16 +632,18 @@ at the ports follow.
        still execute as first fetched, also when it replays.
    * - A DMA beat and a fetch on one program TCM bank
      - A read-modify-write holding the bank goes first, then a replay's
-       redirect fetch, then a repair, an injection, a redirect fetch that has
-       waited three cycles, a DMA beat that lost twice, a redirect fetch, a
-       DMA beat that lost once, a sequential fetch, a fresh DMA beat and the
-       scrubber. A read-modify-write needs the bank only for its read and
+       redirect fetch, the repair of a replayed word, a DMA beat that has
+       waited eight cycles, the rewrite of a word that a DMA read found
+       correctable, the scrubber's fix, an injection, a redirect fetch that
+       has waited three cycles, a DMA beat that lost twice, a redirect fetch,
+       a DMA beat that lost once, a sequential fetch, a fresh DMA beat and
+       the scrubber. A read-modify-write needs the bank only for its read and
        its write, and fetch may read the bank in the cycle between them.
        While a replay refetches, DMA waits for the replayed bundle's lines.
-       A stream of partial DMA writes delays a redirect fetch by at most
-       three cycles (the writes of the two beats granted just before it, then
-       the grant of the next beat), because only a beat that has lost twice
-       can take a bank from a waiting redirect.
+       Without upsets a stream of partial DMA writes delays a redirect fetch
+       by at most three cycles (the writes of the two beats granted just
+       before it, then the grant of the next beat), because only a beat that
+       has lost twice can take a bank from a waiting redirect.
    * - An injection and any other access on its target word
      - The injection reads the stored code word, flips the masked bits and
        writes it back while holding the bank (TCMs), or flips the bits after

@@ -563,6 +563,11 @@ operations every lane of b is lane ``lane[3:0]`` of ``vb``. For the complex
 operations every complex lane of b is complex lane ``lane[2:0]`` of ``vb`` and
 ``lane[3]`` is ignored.
 
+The complex operations write one lane of each pair and keep the other. CMULR
+and CMULI do not read the lanes they replace, so an error in such a lane is
+neither reported nor replayed, and the lane simply takes the new value. Every
+other MAC operation except VMUL and ACLR reads all sixteen lanes of ``acc``.
+
 Accumulation follows one overflow rule. Each lane sum (or difference) is
 computed exactly and then saturated to the signed 40-bit range, -2^39 to
 2^39 - 1. VMUL, CMULR and CMULI results always fit.
@@ -880,15 +885,18 @@ or in E1:
 
    * - Producer
      - Available from
-   * - SB ALU, MOVI, MOVHI, MFC, CALL and CALLR link, post-modified pointer
+   * - LS post-modified pointer
+     - E1
+   * - SB ALU, MOVI, MOVHI, MFC, CALL and CALLR link
      - E2
    * - MUL, VA scalar result, VA vector result
      - E3
    * - Scalar load, VLD, VRD
      - C
 
-Branch compare operands, the JR and CALLR register and the LOOP count are
-consumed in R. Every other scalar and vector operand, MOVHI's ``rd``
+Branch compare operands, the JR and CALLR register, the LOOP count, and the
+base ``rb`` and index ``ri`` of every load and store are consumed in R. Every
+other scalar and vector operand, MOVHI's ``rd`` and the store data ``rt``
 included, is consumed in E1. Accumulators never stall, whatever the
 distance. Between a producer and a consumer d bundles later (d = 1 is the
 next bundle) the stall is:
@@ -901,6 +909,10 @@ next bundle) the stall is:
      - d = 1
      - d = 2
      - d = 3
+   * - E1 producer, R or E1 consumer
+     - 0
+     - 0
+     - 0
    * - E2 producer, E1 consumer
      - 0
      - 0
@@ -926,9 +938,17 @@ next bundle) the stall is:
      - 2
      - 1
 
-In general the stall is max(0, A - U - d) cycles, with A = 2, 3, 4 for
-availability in E2, E3, C and U = 0, 1 for consumption in R, E1. Memory
-conflicts add cycles that depend on traffic and not on the program.
+In general the stall is max(0, A - U - d) cycles, with A = 1, 2, 3, 4 for
+availability in E1, E2, E3, C and U = 0, 1 for consumption in R, E1. So an
+address register stepped by post-modify can be used by the very next bundle,
+and a chain of post-modify accesses on one pointer never stalls, whatever
+its generator mode. An address register written by the SB ALU in the bundle
+just before costs one cycle, and one loaded from memory costs three, two and
+one cycles at d = 1, 2, 3. The increment of a post-modify access is an
+immediate, and the generator registers AMk, ABk and ALk change only through
+MTC, which is serializing, so no other operand of the address generator can
+stall. Memory conflicts add cycles that depend on traffic and not on the
+program.
 
 .. list-table::
    :header-rows: 1
@@ -948,6 +968,11 @@ conflicts add cycles that depend on traffic and not on the program.
      - 7 (restart from commit)
    * - MFC of LS0 to LC1 within three cycles of a loop-register update
      - 7 (refetch)
+
+A taken transfer whose own operands are ready starts fetching its target
+even while its bundle waits in R, for a memory conflict of the bundle before
+it or for an operand of another slot, so the wait and the two cycles
+overlap. After a wait of h cycles the transfer costs max(0, 2 - h) cycles.
 
 SECDED code
 -----------

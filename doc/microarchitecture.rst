@@ -50,13 +50,16 @@ Pipeline
      - program TCM data with check bits captured into the fetch buffer
    * - D
      - bundle extraction at the aligner PC, SECDED detection on the fetched
-       words, decode, legality, parity over the decoded bundle and PC
+       words, decode, legality, branch and loop-end targets and the
+       fall-through PC, parity over the decoded bundle, PC and targets
    * - R
      - scoreboard, whole-bundle issue, register reads with detection,
-       forwarding, branch and loop-setup resolution
+       forwarding, branch and loop-setup resolution, redirect, AGU, bank set
+       and store-buffer overlap of the load or store
    * - E1
-     - scalar ALU, AGU, vector ALU first stage, MAC operand select and partial
-       products, data TCM address and bank request
+     - scalar ALU, vector ALU first stage, MAC operand select and partial
+       products, data TCM bank request from registered address, store data
+       encoding
    * - E2
      - MAC products and accumulator read, vector ALU second stage, bank data
        with detection
@@ -76,6 +79,8 @@ There are two stall points. Issue stalls in R (``iss_stall_r``) when a source
 is not ready, and the load-store unit holds E1 (``ls_hold_e1``). The stages
 advance as follows:
 
+* D loads R when R is empty or issues. A redirect from R empties F1, F2 and
+  D in the cycle it is sent, whether or not its own bundle issues then.
 * E1 loads from R when E1 is not held, and gets a bubble when R is empty or
   stalled.
 * E2 loads from E1 when E1 is not held, and otherwise gets a bubble.
@@ -90,9 +95,39 @@ E1 holds when a memory access in it:
 * overlaps an older store-buffer entry that has not drained, or
 * is a store that finds no free store-buffer entry.
 
-An access that holds for an overlap or a full buffer requests no banks until
-that reason clears. The address and bank set are latched in the first E1
-cycle, so a hold never recomputes them.
+R does the address work of a load or store on the base and index that it
+reads through its own forward network. It forms the address and the
+post-modified pointer, the word span, the bank set and rows, the byte lanes
+and an overlap vector with one bit per store-buffer entry. The vector covers
+every entry that is valid in R, and the entry that the store in E1 takes if
+it advances in this cycle, which is compared against that store's registered
+address. All of it is registered into E1 when E1 advances. While R stalls or
+E1 holds, R recomputes it every cycle from fresh forwards, and a held access
+keeps what it registered.
+
+E1 then works from flops only:
+
+* the access is blocked on an overlap while (overlap vector AND entry valid)
+  is not zero, so an entry that drains during the hold releases it,
+* a store is blocked while the buffer has no free entry,
+* a blocked access requests no banks, so it never takes the bank that its
+  own entry needs to drain,
+* ``ls_hold_e1`` is the block, or a request that the bank arbiter did not
+  grant.
+
+Only the LS unit allocates store-buffer entries, and only from E1, so no
+entry can be reused while a held access still points at it.
+
+The registered address fields and the overlap vector are pipeline state like
+any other, so R generates two parity bits over them (one over the overlap vector, one over
+the rest) and E1 checks them when the access leaves. A mismatch marks the
+bundle as a parity error, and C flushes and refetches it. An access whose
+registered address flipped therefore never commits, and its store-buffer
+entry is discarded with the flush.
+
+The wide E1 operand registers of issue load from R whenever E1 is not held,
+so their enable is the hold alone and does not wait for the issue decision.
+A bundle that does not issue leaves a bubble whose operands nothing uses.
 
 Forwarding by producer identity
 -------------------------------
@@ -104,8 +139,14 @@ of the youngest in-flight producer. At every consuming point and in every
 cycle, forwarding picks the stage register whose tag and write port match
 that producer, or the register file when no producer is in flight.
 
-* R consumers (branch operands, JR and CALLR target, LOOP count) see
-  ``iss_sop_r``.
+* R consumers (branch operands, JR and CALLR target, LOOP count, load and
+  store base and index) see ``iss_sop_r``. Besides the result registers of
+  E2, E3 and C, the R network also takes the post-modified pointer from the
+  E1 register of the LS unit, so a chain of post-modify accesses on one
+  pointer never stalls.
+* The R network of the vector operands has only C sources. A producer that
+  is in E3 while its consumer is in R is in C during the consumer's first E1
+  cycle, where the E1 network reaches it.
 * E1 operand registers recapture every forwarded or committed value for their
   sources while E1 holds, so a value survives the hold even when its
   producer commits during it.
@@ -214,11 +255,17 @@ them first. After eight cycles of waiting a beat ranks below only a hold in
 progress (two cycles) and the sequencer's repair (three cycles), which keeps
 every wait within 16 cycles.
 
-The drain reports words it poisons in two event slots per cycle
-(``dt_poison_ev[1:0]``), the lowest and the highest bank of the drain. A
-drain has at most two partial words, so no poison event is dropped. A word
+Every read-modify-write that merges new bytes reports each word it finds
+correctable or poisons, in four event slots per cycle (``dt_rmw_ev[3:0]``).
+Slots 0 and 1 take the lowest and the highest bank of the drain, and a drain
+has at most two partial words. Slots 2 and 3 take the two words of the
+partial DMA write that completes in the same cycle. The AXI port logs the
+first poisoned word of a DMA write beat with its response, so that word is
+left out of slots 2 and 3, and a write beat shows the AXI port the syndromes
+of its poisoned words only. No event of a merge is therefore dropped. A word
 that the store buffer has already poisoned (syndrome exactly P) raises no
-second event here.
+second poison event here, but a correctable old word under it is still
+reported as correctable.
 
 The ports of the data TCM for these requesters are listed below. Each
 request is held until its grant.
@@ -251,9 +298,10 @@ request is held until its grant.
    * - ``dt_scr_rsp``, ``dt_scr_ce``, ``dt_scr_ue``, ``dt_scr_syn``
      - 1, 1, 1, 7
      - scrubber read result, two cycles after the grant
-   * - ``dt_poison_ev``, ``dt_poison_addr``, ``dt_poison_syn``
-     - 2, 32, 14
-     - drain poison events, slot k in bits [16k+:16] and [7k+:7]
+   * - ``dt_rmw_ev``, ``dt_rmw_ue``, ``dt_rmw_addr``, ``dt_rmw_syn``
+     - 4, 4, 64, 28
+     - read-modify-write events, slots 0 and 1 drain, 2 and 3 DMA, slot k in
+       bits [16k+:16] and [7k+:7]
    * - ``ij_sb_fire``, ``ij_index``, ``ij_mask``
      - 1, 16, 39
      - store-buffer injection at the load-store unit, index entry * 16 + field
@@ -262,8 +310,11 @@ Each program TCM bank (even and odd lines) grants:
 
 #. a read-modify-write already holding the bank,
 #. the redirect fetch of a replay,
-#. a repair sequence, which starts only after the replay's redirect fetch has
-   been granted,
+#. a repair from the repair sequencer, which starts only after the replay's
+   redirect fetch has been granted,
+#. a DMA beat that has waited eight cycles (an overdue beat),
+#. a repair for the rewrite of a word that a DMA read found correctable, then
+   the scrubber's fix,
 #. an injection,
 #. a redirect fetch that has been refused three times,
 #. a DMA beat that lost twice,
@@ -284,12 +335,13 @@ A read-modify-write (a partial DMA write, a repair or an injection) reads its
 bank, leaves it idle for a cycle and writes it two cycles after the grant.
 Fetch may read the bank in the idle cycle, because a read cannot land between
 the read and the write. Every other requester waits for the write. While a
-redirect waits, a DMA beat is granted only when it has lost twice, and the
-port presents one beat at a time. A stream of partial DMA writes therefore
-refuses a redirect for at most three cycles: the writes of the two beats
-granted just before it, then the grant of the next beat. A redirect that
-has been refused three times ranks above every DMA beat, so from then on it
-waits only for held writes, repairs and injections.
+redirect waits, a DMA beat is granted only when it has lost twice or is
+overdue, and the port presents one beat at a time. A stream of partial DMA
+writes therefore refuses a redirect for at most three cycles: the writes of
+the two beats granted just before it, then the grant of the next beat. A
+redirect that has been refused three times ranks above every DMA beat that is
+not overdue, so from then on it waits only for held writes, repairs,
+injections and an overdue beat.
 
 All requesters other than fetch share one response pipe, so only one of them
 is granted per cycle. The pipe returns DMA and scrub read data two cycles
@@ -297,8 +349,32 @@ after the grant, and it writes a read-modify-write from its second stage. The
 repair has three clients, served in this order: the ``rp_pt`` port of the
 repair sequencer, the rewrite of a correctable word found by a DMA read, and
 the scrubber's fix. The last two queue word addresses in three-entry FIFOs.
-A DMA read and a scrub read are not granted while their own FIFO holds an
-entry, so the two reads still in the pipe always find room.
+A DMA read is granted only while the rewrite FIFO has room for a finding of
+its own and of every DMA read still in the pipe. A scrub read is not granted
+while the fix FIFO holds an entry. Neither FIFO ever drops a finding.
+
+A DMA beat that has waited eight cycles is overdue. It keeps both banks free
+of new injections and rewrite or fix repairs while it waits, because one on
+the other bank would still delay the replay fetch that ranks above the beat.
+Its own read-modify-write, when it is a partial write, starts at its grant as
+usual. An overdue read that waits for room in the rewrite FIFO reserves
+nothing, so the rewrites it needs go first. From the eighth cycle the beat
+waits at most for the write of a read-modify-write granted before it was
+overdue (two cycles), one replay (its ``cm_replay`` cycle and a replay fetch
+behind a held write, two cycles) and one sequencer repair on its bank (three
+cycles). This counts one replay, one sequencer repair and one injection in
+any eight cycles, which is what the arbiter proof with upsets assumes, and
+gives a wait of at most 15 cycles. The proof (``make formal``) checks that no
+beat is refused 16 times, and the README gives the longest wait seen at the
+port in the top-level tests.
+
+The AXI slave keeps up to two beats per channel in a queue and presents the
+oldest to its TCM port. A refused beat stays on the port unchanged until its
+grant, and while one channel's beat waits the other channel does not take the
+port. The grant reaches the slave only through a flop, and the beat behind
+the granted one is presented in the cycle after the grant, so no path runs
+from either TCM arbiter into the burst counters and a channel still moves one
+beat per cycle.
 
 Fetch and loop counts
 ---------------------
@@ -312,6 +388,51 @@ fetch restarts at the aligner's PC, so fetch can never hang. A fetch-buffer
 injection (``ij_fbuf_fire``, ``ij_index`` = entry * 2 + word) flips the
 stored code word after any capture of the same cycle, so the bundle that
 reads it finds the error in D.
+
+Redirect from R
+~~~~~~~~~~~~~~~
+
+A taken transfer (branch, J, CALL, JR, CALLR, LOOP or LOOPI setup) sends
+its redirect in the first cycle in which its bundle is in R with the
+operands of its own slot ready (``iss_sb_ready_r``: compare operands, JR or
+CALLR register, LOOP count). It does not wait for issue, so an E1 hold
+(``ls_hold_e1``) or a stall on an operand of another slot delays the bundle
+but not the redirect. The redirect empties F1, F2 and D and sends the target
+line and the next one to the program TCM in the same cycle. The target
+bundle then waits in D until the transfer issues. A redirect that loses the
+program TCM arbitration is kept by fetch as a two-line restart read of the
+same lines until it is granted, because R does not send it again.
+
+D adds the branch offset to the bundle PC and the loop body length to the
+fall-through PC, and registers the target, the loop end and the fall-through
+PC with the bundle under the parity bit of the D to R register. In R the
+compare only selects between these registered PCs. JR and CALLR take their
+target from the forwarded register. The program TCM still forms the
+even-bank row of a two-line read from the line (line + 1 when the target
+line is odd), so one 10-bit increment follows the select for every
+redirect.
+
+A flag kept with the R bundle (``sc_sent_q``) marks a bundle whose redirect
+has left. It is set only while the same bundle stays in R, and it is clear
+whenever R takes a new bundle or a bubble, is squashed or issues, so each
+bundle in R sends exactly one redirect. A squash in the same cycle wins.
+The squash is kept off the redirect request itself, to keep it off the
+program TCM address, and fetch, the aligner, the loop counts and D all give
+the squash priority over a redirect of the same cycle. After a squash the
+transfer is fetched again and sends a new redirect.
+
+An upset of a registered target or fall-through PC shows as a parity error
+of the D to R register, and the bundle refetches at C. An upset of the flag
+either drops a redirect, which the PC check at C turns into a refetch, or
+repeats it, which restarts fetch at the same target with the same counts.
+
+With the redirect sent at cycle t and the bundle issued at t + h, the
+target is in R at t + 3 or t + h + 1, whichever is later. The taken-transfer
+cost is therefore 2 cycles when the bundle issues at once and max(0, 2 - h)
+cycles when it waits h cycles in R after its redirect.
+
+Loop counts
+~~~~~~~~~~~
 
 Four copies of each loop count exist, because fetch runs ahead of the
 pipeline:
@@ -328,7 +449,12 @@ pipeline:
   taken transfer. A redirect from R reloads the fetch and aligner counts from
   it, because fetch may already have counted several iterations that the
   redirect discards. Reloading from the committed count would be wrong here,
-  because an older loop-end bundle may still be in flight.
+  because an older loop-end bundle may still be in flight. The reload
+  happens in the cycle the redirect is sent, which may come before its
+  bundle issues. No other bundle issues in between, so fetch and the aligner
+  get exactly the counts they would get at the issue. A loop setup writes
+  the loop start, end and new count of its level into fetch and the aligner
+  with its redirect, and into the R count only when it issues.
 * C holds the committed count, updated when the loop-end bundle commits. A
   squash reloads the other three from it.
 
@@ -483,9 +609,10 @@ between adds eight cycles, and it needs a new upset.
 
 The committed control words report up to two failing words per cycle to error
 control, the lowest uncorrectable one first and then the lowest remaining
-one, and only those two are corrected in place. A third failing word waits a
-cycle and is still read corrected, so every upset counts once in ERRCNT
-unless a commit overwrites the waiting word first.
+one, with their syndromes. Any further failing words are only counted
+(``cm_rev_more``), because a slot word always ranks above them in ELOG. Every
+correctable word is corrected in place in the cycle it is found, so a commit
+write in the next cycle cannot hide an upset from ERRCNT.
 
 Injection uses the same bank paths. A TCM injection is a read-modify-write
 that writes the raw word with the masked bits flipped, at the rank below the
@@ -583,23 +710,24 @@ run with two threads and found no error.
      - every read returns the last written value or an error, no write is
        lost, no repair writes stale data, poison is always signalled, wait
        bounds per requester, no unexpected message, no deadlock
-     - 876,617
-     - 5 s
+     - 887,013
+     - 6 s
    * - ``ldsp_pipeline.m``
      - commit in program order, operands and accumulator bases equal the
        committed values, aligner and R agree on every loop-back, fetch
        never goes a different way than the aligner, the replay bound, the
        replay hold, uncommitted stores, a bundle always reaches C again
-     - 5,364,084
-     - 109 s
+     - 5,529,069
+     - 194 s
 
 The bank word model holds one data TCM word or one program TCM word with
 every requester of its arbiter: core load, the check read of a sub-word
 store, store drain of a full word and by read-modify-write, DMA read and full
 and partial DMA write, scrubber, repair, fetch and replay fetch, with up to
 two single-bit upsets at any time. It leaves out more than one store-buffer
-entry, and it promotes a drain after 2 cycles instead of 8. With those sizes
-the longest waits for the bank are:
+entry and injections, and it promotes a drain and makes a program TCM beat
+overdue after 2 cycles instead of 8. With those sizes the longest waits for
+the bank are:
 
 .. list-table::
    :header-rows: 1
@@ -611,8 +739,12 @@ the longest waits for the bank are:
      - 4
    * - DMA beat, program TCM, outside a replay
      - 4
+   * - DMA beat, program TCM, replays included
+     - 4
    * - Repair
      - 2
+   * - Rewrite of a word found by a DMA read, program TCM
+     - 3
    * - Redirect fetch of a replay
      - 1
    * - Core access in E1
@@ -621,11 +753,14 @@ the longest waits for the bank are:
      - 9
 
 The pipeline model runs one loop program through F1 to C cycle by cycle with
-the stall, hold and forwarding rules above, the commit check order, replay,
-refetch, traps, one interrupt and one halt request, and the fetch, aligner,
-R and committed loop counts. Loop counts run from 0 to 2 on the inner level
+the stall, hold and forwarding rules above, the early redirect and its flag,
+the commit check order, replay, refetch, traps, one interrupt and one halt
+request, and the fetch, aligner, R and committed loop counts. In the model
+program the branch operand is the last operand of its bundle to become
+ready, so the model does not tell the branch slot's readiness from that of
+the whole bundle. Loop counts run from 0 to 2 on the inner level
 and 1 to 2 on the outer, and the inner body is either one bundle or ends on
-the same bundle as the outer one. To finish in about two minutes the model
+the same bundle as the outer one. To finish in about three minutes the model
 leaves out bundles longer than one syllable (a line holds two bundles, so no
 bundle crosses a line or straddles a loop end), a fetch buffer deeper than
 two lines, values beyond modulo 2, more than one store, counts above 2 and
@@ -654,6 +789,22 @@ constants, and every one of them gives a counterexample:
 * No PC check at C: an upset in the aligner count commits a wrong bundle.
 * Replay hold ending only at commit: a replayed bundle that traps keeps the
   hold through the trap handler.
+* Redirect flag whose set wins over the clear by the issue of the same
+  cycle: the flag outlives its bundle, the loop setup right behind a loop
+  setup sends no redirect, and fetch runs down the fall-through path.
+
+The model also keeps the redirect at issue, the rule before the early
+redirect. It gives no counterexample and reaches 5,364,084 states, the
+count of the model before the change, which shows that the early redirect
+is the only change to the rules. The checks cannot tell the two apart,
+because the early redirect changes when the target arrives and not which
+bundles commit.
+
+The program TCM rule before the overdue DMA rank (every repair above every
+DMA beat) is kept behind a constant too, but at the model's size it gives no
+longer DMA wait, because the model has no injection and at most two upsets.
+The arbiter proof with upsets finds that rule's counterexample, a beat
+refused for 16 cycles behind two replays, their repairs and two injections.
 
 Building the models settled these points:
 
@@ -684,9 +835,10 @@ synthesis.
      - Estimate
      - Basis
    * - Taken branch, J, CALL, JR, CALLR, loop setup
-     - 2 cycles
-     - resolved in R at t, program TCM address in the same cycle, target in
-       R at t + 3
+     - 2 cycles, less behind an E1 hold or a stall of another slot
+     - redirect at t, the first cycle in R with the branch slot's operands
+       ready, program TCM address in the same cycle, target in R at t + 3
+       or one cycle after the transfer issues, whichever is later
    * - Correctable error on any read
      - 8 cycles (specification's limit 12)
      - detected at t, refetch at t + 1, replayed bundle in C at t + 8. A
@@ -701,8 +853,21 @@ synthesis.
    * - MAC-slot use in the 32-tap complex FIR
      - 97 % (specification's target 85 %)
      - 64 output blocks of 64 MAC operations and two read-outs, with loads
-       three bundles ahead and hardware loops removing the branches
+       three bundles ahead and hardware loops removing the branches. The
+       FIR steps its pointers by post-modify only, so the base read in R
+       adds no stall
+   * - Base or index of a load or store
+     - 0 cycles after post-modify, 1 after an SB ALU result in the bundle
+       before, 3, 2, 1 after a load at d = 1, 2, 3
+     - consumed in R, with the post-modified pointer forwarded from the E1
+       register
 
-The R-stage path (register read, forward, compare, next-PC select and program
-TCM address setup) is the longest control path and must be confirmed by
-synthesis early.
+The R-stage paths are the longest control paths and must be timed after
+placement. One is register read, forward, compare, the select between
+registered target PCs and the program TCM address setup. The other is
+register read, forward, AGU, word span, bank set, overlap compare and the
+parity of the E1 fields. The E1 hold no longer reaches the program TCM. A
+Yosys selection of the combinational fan-out of ``ls_hold_e1`` in the
+flattened core reaches issue (``iss_issue_r``) and the take of D
+(``dec_take_d``), which end at registers, and no fetch request, fetch line
+or program TCM pin.

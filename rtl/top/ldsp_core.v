@@ -128,6 +128,7 @@ module ldsp_core #(
   // ISSUE
   wire          iss_stall_r;
   wire          iss_issue_r;
+  wire          iss_sb_ready_r;
   wire          iss_v_e1;
   wire          iss_v_e2;
   wire          iss_v_e3;
@@ -190,6 +191,10 @@ module ldsp_core #(
   wire [   4:0] sc_creg_ridx_e1;
   wire          sc_redirect_r;
   wire [  14:0] sc_target_r;
+  wire          sc_taken_r;
+  wire          sc_loop_r;
+  wire [  14:0] dec_target_r;
+  wire [  14:0] dec_seq_pc_r;
   wire          sc_loop_set_r;
   wire          sc_loop_lvl_r;
   wire [  14:0] sc_loop_ls_r;
@@ -249,6 +254,9 @@ module ldsp_core #(
 
   // LOAD-STORE SLOT
   wire          ls_hold_e1;
+  wire          ls_ptr_we_e1;
+  wire [   4:0] ls_ptr_idx_e1;
+  wire [  31:0] ls_ptr_data_e1;
   wire          ls_ptr_we_e2;
   wire [   4:0] ls_ptr_idx_e2;
   wire [  31:0] ls_ptr_data_e2;
@@ -291,9 +299,10 @@ module ldsp_core #(
   wire          ls_sb_err_ue;
   wire [   6:0] ls_sb_err_syn;
   wire [   2:0] ls_sb_err_idx;
-  wire [   1:0] dt_poison_ev;
-  wire [  31:0] dt_poison_addr;
-  wire [  13:0] dt_poison_syn;
+  wire [   3:0] dt_rmw_ev;
+  wire [   3:0] dt_rmw_ue;
+  wire [  63:0] dt_rmw_addr;
+  wire [  27:0] dt_rmw_syn;
 
   // DMA
   wire          axi_pt_req;
@@ -353,6 +362,7 @@ module ldsp_core #(
   wire [   1:0] cm_rev_valid;
   wire [   1:0] cm_rev_ue;
   wire [  15:0] cm_rev_syn;
+  wire [   4:0] cm_rev_more;
   wire          cm_fatal_ev;
   wire          cm_replay;
   wire [   3:0] cm_rep_array;
@@ -566,6 +576,8 @@ module ldsp_core #(
       .dec_take_d    (dec_take_d),
       .sc_redirect_r (sc_redirect_r),
       .sc_target_r   (sc_target_r),
+      .sc_taken_r    (sc_taken_r),
+      .sc_loop_r     (sc_loop_r),
       .sc_loop_set_r (sc_loop_set_r),
       .sc_loop_lvl_r (sc_loop_lvl_r),
       .sc_loop_ls_r  (sc_loop_ls_r),
@@ -608,12 +620,13 @@ module ldsp_core #(
       .dec_take_d     (dec_take_d),
       .iss_issue_r    (iss_issue_r),
       .sc_redirect_r  (sc_redirect_r),
-      .sc_loop_set_r  (sc_loop_set_r),
       .cm_squash      (cm_squash),
       .dec_v_r        (dec_v_r),
       .dec_pc_r       (dec_pc_r),
       .dec_len_r      (dec_len_r),
       .dec_next_pc_r  (dec_next_pc_r),
+      .dec_target_r   (dec_target_r),
+      .dec_seq_pc_r   (dec_seq_pc_r),
       .dec_lpend_r    (dec_lpend_r),
       .dec_lpback_r   (dec_lpback_r),
       .dec_sb_v_r     (dec_sb_v_r),
@@ -689,6 +702,7 @@ module ldsp_core #(
       .cm_squash      (cm_squash),
       .iss_stall_r    (iss_stall_r),
       .iss_issue_r    (iss_issue_r),
+      .iss_sb_ready_r (iss_sb_ready_r),
       .iss_v_e1       (iss_v_e1),
       .iss_v_e2       (iss_v_e2),
       .iss_v_e3       (iss_v_e3),
@@ -706,6 +720,9 @@ module ldsp_core #(
       .sc_res_we_c    (sc_res_we_c),
       .sc_res_idx_c   (sc_res_idx_c),
       .sc_res_data_c  (sc_res_data_c),
+      .ls_ptr_we_e1   (ls_ptr_we_e1),
+      .ls_ptr_idx_e1  (ls_ptr_idx_e1),
+      .ls_ptr_data_e1 (ls_ptr_data_e1),
       .ls_ptr_we_e2   (ls_ptr_we_e2),
       .ls_ptr_idx_e2  (ls_ptr_idx_e2),
       .ls_ptr_data_e2 (ls_ptr_data_e2),
@@ -851,10 +868,14 @@ module ldsp_core #(
   ldsp_scalar u_scalar (
       .clk            (clk),
       .rst_n          (rst_n),
+      .dec_v_r        (dec_v_r),
       .dec_sb_v_r     (dec_sb_v_r),
       .dec_sb_syl_r   (dec_sb_syl_r),
       .dec_pc_r       (dec_pc_r),
       .dec_len_r      (dec_len_r),
+      .dec_target_r   (dec_target_r),
+      .dec_seq_pc_r   (dec_seq_pc_r),
+      .iss_sb_ready_r (iss_sb_ready_r),
       .iss_sop_r      (iss_sop_r),
       .iss_issue_r    (iss_issue_r),
       .iss_sop_e1     (iss_sop_e1),
@@ -864,6 +885,8 @@ module ldsp_core #(
       .cm_squash      (cm_squash),
       .sc_redirect_r  (sc_redirect_r),
       .sc_target_r    (sc_target_r),
+      .sc_taken_r     (sc_taken_r),
+      .sc_loop_r      (sc_loop_r),
       .sc_loop_set_r  (sc_loop_set_r),
       .sc_loop_lvl_r  (sc_loop_lvl_r),
       .sc_loop_ls_r   (sc_loop_ls_r),
@@ -965,6 +988,7 @@ module ldsp_core #(
       .dec_ls_v_r     (dec_ls_v_r),
       .dec_ls_syl_r   (dec_ls_syl_r),
       .iss_issue_r    (iss_issue_r),
+      .iss_sop_r      (iss_sop_r),
       .iss_sop_e1     (iss_sop_e1),
       .iss_vop_e1     (iss_vop_e1),
       .cm_am0         (cm_am0),
@@ -976,6 +1000,9 @@ module ldsp_core #(
       .cm_squash      (cm_squash),
       .cm_commit_c    (cm_commit_c),
       .ls_hold_e1     (ls_hold_e1),
+      .ls_ptr_we_e1   (ls_ptr_we_e1),
+      .ls_ptr_idx_e1  (ls_ptr_idx_e1),
+      .ls_ptr_data_e1 (ls_ptr_data_e1),
       .ls_ptr_we_e2   (ls_ptr_we_e2),
       .ls_ptr_idx_e2  (ls_ptr_idx_e2),
       .ls_ptr_data_e2 (ls_ptr_data_e2),
@@ -1043,9 +1070,10 @@ module ldsp_core #(
       .ls_drn_part    (ls_drn_part),
       .ls_drn_bmask   (ls_drn_bmask),
       .dt_drn_gnt     (dt_drn_gnt),
-      .dt_poison_ev   (dt_poison_ev),
-      .dt_poison_addr (dt_poison_addr),
-      .dt_poison_syn  (dt_poison_syn),
+      .dt_rmw_ev      (dt_rmw_ev),
+      .dt_rmw_ue      (dt_rmw_ue),
+      .dt_rmw_addr    (dt_rmw_addr),
+      .dt_rmw_syn     (dt_rmw_syn),
       .axi_dt_req     (axi_dt_req),
       .axi_dt_we      (axi_dt_we),
       .axi_dt_addr    (axi_dt_addr),
@@ -1229,6 +1257,7 @@ module ldsp_core #(
       .cm_rev_valid   (cm_rev_valid),
       .cm_rev_ue      (cm_rev_ue),
       .cm_rev_syn     (cm_rev_syn),
+      .cm_rev_more    (cm_rev_more),
       .cm_fatal_ev    (cm_fatal_ev),
       .cm_replay      (cm_replay),
       .cm_rep_array   (cm_rep_array),
@@ -1276,6 +1305,7 @@ module ldsp_core #(
       .cm_rev_valid  (cm_rev_valid),
       .cm_rev_ue     (cm_rev_ue),
       .cm_rev_syn    (cm_rev_syn),
+      .cm_rev_more   (cm_rev_more),
       .cm_fatal_ev   (cm_fatal_ev),
       .cm_replay     (cm_replay),
       .axi_err_valid (axi_err_valid),
@@ -1287,9 +1317,10 @@ module ldsp_core #(
       .axi_err2_ue   (axi_err2_ue),
       .axi_err2_addr (axi_err2_addr),
       .axi_err2_syn  (axi_err2_syn),
-      .dt_poison_ev  (dt_poison_ev),
-      .dt_poison_addr(dt_poison_addr),
-      .dt_poison_syn (dt_poison_syn),
+      .dt_rmw_ev     (dt_rmw_ev),
+      .dt_rmw_ue     (dt_rmw_ue),
+      .dt_rmw_addr   (dt_rmw_addr),
+      .dt_rmw_syn    (dt_rmw_syn),
       .pt_poison_ev  (pt_poison_ev),
       .pt_poison_addr(pt_poison_addr),
       .pt_poison_syn (pt_poison_syn),

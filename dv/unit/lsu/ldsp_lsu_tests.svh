@@ -225,6 +225,7 @@ task automatic test_errors();
   push(o);
   push(make_op(LDSP_LS_LW, 32'h5300, '0));
   drain_all();
+  if (expect_fix.size() != 0) fail("drain correction event missing");
 endtask
 
 // DMA ON A POISONED WORD
@@ -326,7 +327,7 @@ task automatic test_entry_upset();
   u_lsu.u_stbuf.meta_q[index][6] ^= 1'b1;
   sb_expect.push_back('{0, 3'(index), COLUMN[6]});
   #1;
-  if (!u_lsu.stbuf_overlap) fail("damaged entry does not overlap every access");
+  if (!u_lsu.overlap_r[index]) fail("damaged entry does not overlap every access");
   drain_all();
   bubble_percent = 20;
 endtask
