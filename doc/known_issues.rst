@@ -36,13 +36,15 @@ Targets not met or not measured
   12.
 - The gate-level check that the synthesized netlist leaves reset with every
   control output known has not been run.
-- ``make ci`` takes longer than the half hour it aims at. Lint, elaboration,
-  the unit testbenches and the top-level tests alone took 12 minutes on a
-  clean clone, and coverage, the proofs and the 30 mutants come on top. The
-  step times are printed at the end of each run and given in the README. The
-  top-level testbench's test process is about 18 MB of generated C++, because
-  Verilator inlines every task call of the tests, so its C++ is compiled
-  without optimization.
+- ``make ci`` has not been timed on a lightly loaded machine since the tests
+  and the coverage share one instrumented run. The README gives the step
+  times of a run on a clean clone at a load of 20 to 40 from other work, in
+  which the unit tests and the top-level build took about four times as long
+  as in the last run on an idle machine.
+  The top-level testbench's test process is about 18 MB of generated C++,
+  because Verilator inlines every task call of the tests, so its C++ is
+  compiled without optimization and its one file is the longest part of
+  every full build of that testbench.
 - No top-level test reaches one of the 500 cover-point bins: an error
   counter saturating, which takes 2^32 events, because ERRCNT can only be
   cleared from APB. For the same reason the saturating branch of the
@@ -53,9 +55,6 @@ Targets not met or not measured
   it with long grant delays).
 - One instance of the common FIFO takes a single entry in the whole
   top-level suite, so its pointers never wrap there.
-- In a coverage run of this landing on a loaded machine, ``vec_readout`` and
-  ``scrub_dma_write`` ran past the 600 s limit that ``make coverage`` gives
-  each instrumented run, so the step failed and their data was lost.
 - The MAC unit testbench is not rebuilt for ``make coverage``, because its
   instrumented build takes longer than CI allows. The top-level tests reach
   99 to 100 % of the MAC files' lines and branches.
@@ -118,9 +117,10 @@ Weaknesses found
   by tag and accumulator index at each of its stages, instead of by a
   scoreboard entry.
 - ``vec_readout`` runs for 390 to 560 s of wall time in the top-level
-  testbench built without C++ optimization, close to the 600 s limit that
-  ``make test-top`` gives each test. On a loaded machine it can time out
-  with an empty log, although it passes when run alone.
+  testbench built without C++ optimization, and its instrumented run took
+  399 s of processor time. The suite gives each test 900 s. At a load of 25
+  to 40 it still ran past that limit, as did ``scrub_dma_write``, although
+  both pass when run alone.
 - Yosys crashed once (a thread stack overflow) and once spun for minutes in
   ``opt_clean`` on the flattened core during ``make elab``. ``make elab`` no
   longer runs ``opt_clean`` and raises the stack limit. The cause inside

@@ -745,27 +745,57 @@ list by row number. A draw may be restricted to a list of files. The first draw
 (seed ``loughor-mutants-1``) covered the whole RTL. The second
 (``loughor-mutants-2``) covered the units built since then (replay and
 repair, the scrubber, injection, the APB port, both TCMs and fetch) and
-added four rows, which brought the rows that are run to thirty.
+added four rows, which brought the rows that are run to thirty. The lines of
+rows 03 (load-store unit), 04 (decode) and 05 (data TCM) changed with the
+timing work, so those rows left the table, and the third draw
+(``loughor-mutants-3``) over the same three files added rows 35 to 37 in
+their place.
 
 ``make mutants`` copies the tree for each joined row, applies the row and
-runs its tests in order. The row passes when one of them fails, and a
-testbench watchdog counts as a failure. A failed build, a wall-clock
-time-out or a missing test fails the row. A test listed in
-``dv/tests/known_fail.list`` is skipped, because it also fails on the design
-itself. A row marked equivalent reruns its eqy proof
-(``dv/mutants/mutant_<id>.eqy``) instead. New rows wait until their tests pass
-on the design and then join. A row leaves the table only when it does not
-build or its line is gone, and the two waived rows give their reasons in the
-table.
+runs its tests in order. The killing test is listed first, and the first
+failure ends the row and passes it. A testbench watchdog counts as a
+failure. A failed build, a wall-clock time-out or a missing test fails the
+row. A test listed in ``dv/tests/known_fail.list`` is skipped, because it
+also fails on the design itself. A row marked equivalent reruns its eqy proof
+(``dv/mutants/mutant_<id>.eqy``) instead, and the row fails unless eqy
+reports the designs equivalent. New rows wait until their tests pass on the
+design and then join. The two waived rows give their reasons in the table.
 
-The copies share one ccache folder. Every testbench is built from paths
-relative to its tree, so a copy recompiles only the Verilator output group
-that holds the C++ its mutant changes.
+A row leaves the table only when it does not build or its line is gone. A
+row whose old line is no longer in its file fails the run by name, whether it
+is run or waived, and never passes or drops out silently. It is then removed
+and a new draw under its own seed line tops the table up again. A table that
+does not run thirty rows, or waives more than two, fails as well.
 
-In this landing the machine ran at a load of 25 to 38 on 8 cores, and we
-ran rows one group at a time with ``bash dv/scripts/mutants.sh run ID...``
-instead of the whole step. The table gives each row's result from those runs.
-A time-out there is a failed row, never a kill.
+The copies share one ccache folder with the test builds. Every testbench is
+verilated from paths relative to its tree and with ``--output-groups 0``, so
+each copy gets the same C++ files as the test build, and a mutant recompiles
+only the files that hold the code it changes. A mutant that changes a class
+header, for example by making a signal constant, recompiles its whole
+testbench. In ``make ci`` the tests run with coverage, so the mutants are
+built with coverage too and find the objects of the test builds in the cache.
+
+gcc never writes a precompiled header the same way twice, and with equal fast
+and slow optimization levels the two headers of a Verilator build have one
+compiler command. ``dv/scripts/objcache.sh`` therefore caches the slow header
+under a namespace of its own. Without it the cache hands back one header for
+both, and every object compiled against the other one misses.
+
+``make mutants`` starts the top-level rows and the equivalence proofs first,
+then the MAC rows and then the rest, ``JOBS`` rows at a time. In ``make ci``
+it runs beside the top-level tests at a lower priority.
+
+We ran the rows of this table with ``JOBS=3 LDSP_COVERAGE=1 bash
+dv/scripts/mutants.sh run`` on the object cache of one instrumented test run,
+while the machine ran at a load of 15 to 25 on 8 cores, on the design before
+the timing work was merged. Rows 20 and 25 to 34 were stopped before their
+turn to free the machine for a ``make ci`` run, and rows 35 to 37 were drawn
+after it.
+A time-out is a failed row, never a kill. A top-level row took 115 s to 357 s
+when its testbench came from the cache apart from its own module, and 866 s
+for row 09, whose change reaches a class header and so recompiles the whole
+testbench. A load-store row took 57 s to 216 s and an AXI or vector row 21 s
+to 71 s.
 
 .. list-table::
    :header-rows: 1
@@ -775,7 +805,7 @@ A time-out there is a failed row, never a kill.
      - Unit
      - Class
      - Status
-     - Result in this landing
+     - Result
    * - 01
      - issue
      - control
@@ -785,87 +815,72 @@ A time-out there is a failed row, never a kill.
      - fetch
      - control
      - equivalent
-     - proved equivalent by eqy in 116s
-   * - 03
-     - lsu
-     - control
-     - joined
-     - killed by ``dv/unit/lsu`` in 431s
-   * - 04
-     - decode
-     - control
-     - joined
-     - build ran past the 900s limit, failed
-   * - 05
-     - dtcm
-     - control
-     - joined
-     - killed by ``dv/unit/lsu`` in 474s
+     - proved equivalent by eqy in 165s
    * - 06
      - read_err
      - control
      - joined
-     - build ran past the 900s limit, failed
+     - killed by ``vec_ecc`` in 187s
    * - 07
      - scalar
      - data
      - joined
-     - build ran past the 900s limit, failed
+     - killed by ``scalar_alu`` in 168s
    * - 08
      - scoreboard
      - control
      - joined
-     - not run
+     - killed by ``scalar_hazard`` in 357s
    * - 09
      - decode
      - control
      - joined
-     - not run
+     - killed by ``scalar_alu`` in 866s
    * - 10
      - commit
      - control
      - joined
-     - not run
+     - killed by ``scalar_parity`` in 234s
    * - 11
      - lsu
      - control
      - joined
-     - killed by ``dv/unit/lsu`` in 330s
+     - killed by ``dv/unit/lsu`` in 57s
    * - 12
      - loop_ctl
      - control
      - joined
-     - killed by ``dv/unit/fetch`` in 210s
+     - killed by ``dv/unit/fetch`` in 27s
    * - 13
      - axi_wr
      - control
      - joined
-     - killed by ``dv/unit/axi`` in 15s
+     - killed by ``dv/unit/axi`` in 22s
    * - 15
      - vslot_e1
      - data
      - joined
-     - not run
+     - killed by ``dv/unit/vmac`` in 128s
    * - 16
      - axi
      - control
      - joined
-     - killed by ``dv/unit/axi`` in 13s
+     - killed by ``dv/unit/axi`` in 21s
    * - 17
      - commit
      - control
      - joined
-     - not run
+     - killed by ``random_vec_s1`` in 115s
    * - 18
      - vmac
      - data
      - joined
-     - not run
+     - killed by ``dv/unit/vmac`` in 598s
    * - 19
      - valu
      - data
      - joined
-     - killed by ``dv/unit/vector`` in 15s
+     - killed by ``dv/unit/vector`` in 55s
    * - 20
      - vslot_e1
      - data
@@ -880,17 +895,17 @@ A time-out there is a failed row, never a kill.
      - agu
      - data
      - joined
-     - killed by ``dv/unit/lsu`` in 337s
+     - killed by ``dv/unit/lsu`` in 88s
    * - 24
      - vperm
      - data
      - joined
-     - killed by ``dv/unit/vector`` in 10s
+     - killed by ``dv/unit/vector`` in 71s
    * - 25
      - agu
      - data
      - joined
-     - killed by ``dv/unit/lsu`` in 462s
+     - not run
    * - 26
      - scalar
      - data
@@ -905,7 +920,7 @@ A time-out there is a failed row, never a kill.
      - valu_lane
      - data
      - joined
-     - killed by ``dv/unit/vector`` in 16s
+     - not run
    * - 29
      - srf
      - data
@@ -920,58 +935,37 @@ A time-out there is a failed row, never a kill.
      - ptcm
      - control
      - joined
-     - killed by ``dv/unit/fetch`` in 208s
+     - not run
    * - 32
      - align
      - control
      - joined
-     - killed by ``dv/unit/fetch`` in 138s
+     - not run
    * - 33
      - acc
      - data
      - joined
-     - killed by ``dv/unit/vmac`` in 615s
+     - not run
    * - 34
      - acc
      - data
      - joined
-     - killed by ``dv/unit/vmac`` in 580s
-
-Build times measured in these runs, with the object cache:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 25 25
-
-   * - Build
-     - Cold (s)
-     - From the cache (s)
-   * - Fetch testbench, unmutated
-     - 235
-     - 40
-   * - Load-store testbench, unmutated
-     - 331
      - not run
-   * - MAC testbench, unmutated
-     - 1012
+   * - 35
+     - dtcm
+     - control
+     - joined
      - not run
-   * - Top-level testbench, unmutated
-     - 677
+   * - 36
+     - decode
+     - control
+     - joined
      - not run
-   * - Vector testbench, unmutated
-     - 283
+   * - 37
+     - lsu
+     - control
+     - joined
      - not run
-   * - AXI testbench, unmutated
-     - 193
-     - not run
-
-A mutant misses the cache only for the C++ that its change touches. Each
-vector and AXI mutant took 10 s to 16 s including its simulation, a
-load-store mutant 330 s to 474 s and a fetch mutant 138 s to 210 s. The first three
-top-level mutants and the first attempt at both accumulator mutants ran past
-the 900 s limit, because Verilator groups its C++ per build job and a change
-recompiles its whole group. The whole ``make mutants`` step was not timed in
-this landing.
 
 Cover points
 ------------
@@ -1023,7 +1017,9 @@ with Verilator line and branch coverage and the covergroups
 (``--coverage-line --coverage-user``), runs the top-level test list and the
 unit testbenches, merges the data with ``verilator_coverage`` and reports the
 lines and branches of every file under ``rtl/`` as lcov counts them from that
-data. A line is hit when any of its coverage points is hit, and a line with
+data. In ``make ci`` the test step itself runs instrumented, so every test
+runs once, gives its pass or fail and leaves its data file, and the coverage
+step only merges and reports. A line is hit when any of its coverage points is hit, and a line with
 several points (both arms of an ``if``, a conditional operator) gives one
 branch per point. Testbench files do not count.
 
@@ -1039,10 +1035,11 @@ each under its reason, and the report prints the excluded source lines. Only
 code that no input can reach is excluded. Today that is the two
 elaboration-time functions that build the SECDED tables.
 
-The MAC unit testbench is not rebuilt with coverage, because its instrumented
+The MAC unit testbench is not built with coverage, because its instrumented
 build takes longer than CI allows. The top-level tests reach every line and
 branch of the MAC files. The netlist check of ``dv/unit/tmr`` has no
-Verilator model and gives no coverage.
+Verilator model, and ``dv/unit/iss`` runs only the reference model, so
+neither gives coverage.
 
 Proofs
 ------

@@ -103,7 +103,11 @@ whole design and stops on latches, loops and bad nets), `make coverage` (line,
 branch and cover-point coverage of `rtl/` over the same tests, report in
 `build/coverage/report.txt`), `make formal` (the SymbiYosys proofs of
 `formal/proofs.list`) and the joined mutants of `make mutants`, prints the time
-of each step and ends with a line `N passed, N failed`. The tools are
+of each step and ends with a line `N passed, N failed`. In CI every test runs
+once with coverage instrumentation, and the coverage step only merges the data
+of those runs. The top-level testbench builds and the proofs run beside lint,
+elaboration and the unit tests, and the mutant copies take the unchanged objects
+of the test builds from the object cache. The tools are
 Verilator 5.052 with `verilator_coverage`, lcov, slang, Yosys with
 `read_slang`, SymbiYosys with yices and ABC, eqy, Icarus Verilog, rsync,
 ccache and Python 3 with NumPy. `.ci/run` installs the Debian packages of any
@@ -145,7 +149,7 @@ with it. Targets are the specification's.
 | Upset campaign, 10,000 single-bit upsets | 99.5 % corrected and logged, the rest trapped | 594 proportional runs: 584 corrected, logged and identical, 10 overwritten before any read, none trapped, silent or hung. Not yet 10,000 runs, and not rerun on the final merge | `make campaign` |
 | Lint, Verilator `-Wall` and slang | clean | clean | `make lint` |
 | Latches, loops, undriven or multiply driven nets | none | none | `make elab` |
-| One-line RTL mutants killed | every joined row, at most two waived | 30 rows are run (15 control, 15 data) and 2 waived. In the last run outside CI 15 were killed, 1 proved equivalent with eqy, 3 ran past the 900 s build limit on a loaded machine and 11 were not reached (`doc/test_plan.rst`, Mutants) | `make mutants` |
+| One-line RTL mutants killed | every joined row, at most two waived | 30 rows are run (15 control, 15 data) and 2 waived. On the design before the timing work, 18 rows were killed by their named tests and 1 proved equivalent with eqy, and 8 rows were not reached in that run. Rows 35 to 37 replace three rows whose lines changed with the timing work and have not run yet (`doc/test_plan.rst`, Mutants) | `make mutants` |
 | RTL lines hit under `rtl/`, top-level and unit tests | at least 90 % | 99.6 % of 1,847 | `make coverage` |
 | RTL branches hit under `rtl/` | at least 90 % | 95.7 % of 4,137 | `make coverage` |
 | Test-plan cover-point bins hit | every cover point reported | 460 of 505 | `make coverage` |
@@ -159,8 +163,12 @@ with it. Targets are the specification's.
 | Setup slack at the slow corner, 64 MHz, after global placement | not negative | -38.29 ns, TNS -251,079 ns | `make pnr-place-timing` |
 | Store-buffer flags on the SG13G2 netlist | three flops per bit, one upset masked | 84 flops, all six upsets masked | `make tmr-netlist` |
 
-`make ci` through `.ci/run` on a clean clone of this revision's predecessor,
-on this 8-core machine, took 10 s for Verilator lint, 1 s for slang, 20 s for
-elaboration, 3.6 min for the unit testbenches and 8.0 min for the 205
-top-level tests. Coverage, the proofs (about 5 min) and the mutants follow,
-so the whole run is well past the half hour that CI aims at.
+`make ci` through `.ci/run` on a clean clone of the revision before the merge
+of the timing work, at `JOBS=8` on this 8-core machine while other work kept
+it at a load of 20 to 40, took 10 s for Verilator lint, 2 s for slang, 22 s
+for elaboration, 762 s for the top-level testbench build, 784 s for the unit
+testbenches and 748 s for the proofs, the last three side by side. The run was
+stopped in the top-level tests to free the machine. In the last run on an
+idle machine, before this change, the unit testbenches took 199 s and the
+proofs 105 s, so the whole run has not yet been timed against the half hour
+that CI aims at.
