@@ -108,6 +108,11 @@ Weaknesses found
   the generic netlist in CI, and ``make tmr-netlist`` checks it on the SG13G2
   netlist of ``make synth`` outside CI, because that check needs the PDK cell
   models.
+- Mutant row 37 (the reset value of the E1 bank set in the load-store unit)
+  survives its testbench, so ``make mutants`` fails on it. The value is read
+  only behind a core request and in the E1 field parity, which sixteen ones
+  leave unchanged, and an eqy proof with the data TCM in scope has not been
+  written.
 - Two mutants are waived, each with its reason in
   ``dv/mutants/mutants.tsv``: a reset value that the first issued bundle
   overwrites before anything reads it, and a parity flag that is only wrong

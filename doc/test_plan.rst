@@ -789,8 +789,12 @@ We ran the rows of this table with ``JOBS=3 LDSP_COVERAGE=1 bash
 dv/scripts/mutants.sh run`` on the object cache of one instrumented test run,
 while the machine ran at a load of 15 to 25 on 8 cores, on the design before
 the timing work was merged. Rows 20 and 25 to 34 were stopped before their
-turn to free the machine for a ``make ci`` run, and rows 35 to 37 were drawn
-after it.
+turn to free the machine for a ``make ci`` run. Rows 35 to 37 were drawn
+after it and ran on the merged design. Row 37 survives the load-store
+testbench. Its changed reset value is read only behind ``ls_core_req_e1`` and
+in the E1 field parity, where sixteen ones leave the parity unchanged, so it
+still needs an eqy proof with the data TCM in scope, and ``make mutants``
+fails on it until then.
 A time-out is a failed row, never a kill. A top-level row took 115 s to 357 s
 when its testbench came from the cache apart from its own module, and 866 s
 for row 09, whose change reaches a class header and so recompiles the whole
@@ -955,17 +959,17 @@ to 71 s.
      - dtcm
      - control
      - joined
-     - not run
+     - killed by ``dv/unit/lsu`` in 274s
    * - 36
      - decode
      - control
      - joined
-     - not run
+     - killed by ``scalar_loops`` on the mutant's build, after ``scalar_illegal`` and ``scalar_bundles`` let it survive in 440s
    * - 37
      - lsu
      - control
      - joined
-     - not run
+     - survived after 283s, failed
 
 Cover points
 ------------
