@@ -785,21 +785,21 @@ both, and every object compiled against the other one misses.
 then the MAC rows and then the rest, ``JOBS`` rows at a time. In ``make ci``
 it runs beside the top-level tests at a lower priority.
 
-We ran the rows of this table with ``JOBS=3 LDSP_COVERAGE=1 bash
-dv/scripts/mutants.sh run`` on the object cache of one instrumented test run,
-while the machine ran at a load of 15 to 25 on 8 cores, on the design before
-the timing work was merged. Rows 20 and 25 to 34 were stopped before their
-turn to free the machine for a ``make ci`` run. Rows 35 to 37 were drawn
-after it and ran on the merged design. Row 37 survives the load-store
-testbench. Its changed reset value is read only behind ``ls_core_req_e1`` and
-in the E1 field parity, where sixteen ones leave the parity unchanged, so it
-still needs an eqy proof with the data TCM in scope, and ``make mutants``
-fails on it until then.
-A time-out is a failed row, never a kill. A top-level row took 115 s to 357 s
-when its testbench came from the cache apart from its own module, and 866 s
-for row 09, whose change reaches a class header and so recompiles the whole
-testbench. A load-store row took 57 s to 216 s and an AXI or vector row 21 s
-to 71 s.
+Rows 02 to 34 ran in the ``make ci`` run of the README on a clean clone of
+the design before the timing work was merged, at ``JOBS=8`` and a load of 20
+to 40 on 8 cores, after the tests of that run. A top-level row took 124 s to
+257 s when its testbench came from the cache apart from its own module, and
+400 s for row 09, whose change reaches a class header and so recompiles the
+whole testbench. A load-store row took 39 s to 132 s, a MAC row 143 s to
+324 s and an AXI, vector or fetch row 16 s to 34 s. A time-out is a failed
+row, never a kill.
+
+Rows 35 to 37 were drawn after that run and ran on the merged design with
+``JOBS=3 LDSP_COVERAGE=1 bash dv/scripts/mutants.sh run 35 36 37``. Row 37
+survives the load-store testbench. Its changed reset value is read only
+behind ``ls_core_req_e1`` and in the E1 field parity, where sixteen ones
+leave the parity unchanged, so it still needs an eqy proof with the data TCM
+in scope, and ``make mutants`` fails on it until then.
 
 .. list-table::
    :header-rows: 1
@@ -819,77 +819,77 @@ to 71 s.
      - fetch
      - control
      - equivalent
-     - proved equivalent by eqy in 165s
+     - proved equivalent by eqy in 91s
    * - 06
      - read_err
      - control
      - joined
-     - killed by ``vec_ecc`` in 187s
+     - killed by ``vec_ecc`` in 147s
    * - 07
      - scalar
      - data
      - joined
-     - killed by ``scalar_alu`` in 168s
+     - killed by ``scalar_alu`` in 147s
    * - 08
      - scoreboard
      - control
      - joined
-     - killed by ``scalar_hazard`` in 357s
+     - killed by ``scalar_hazard`` in 257s
    * - 09
      - decode
      - control
      - joined
-     - killed by ``scalar_alu`` in 866s
+     - killed by ``scalar_alu`` in 400s
    * - 10
      - commit
      - control
      - joined
-     - killed by ``scalar_parity`` in 234s
+     - killed by ``scalar_parity`` in 160s
    * - 11
      - lsu
      - control
      - joined
-     - killed by ``dv/unit/lsu`` in 57s
+     - killed by ``dv/unit/lsu`` in 51s
    * - 12
      - loop_ctl
      - control
      - joined
-     - killed by ``dv/unit/fetch`` in 27s
+     - killed by ``dv/unit/fetch`` in 25s
    * - 13
      - axi_wr
      - control
      - joined
-     - killed by ``dv/unit/axi`` in 22s
+     - killed by ``dv/unit/axi`` in 16s
    * - 15
      - vslot_e1
      - data
      - joined
-     - killed by ``dv/unit/vmac`` in 128s
+     - killed by ``dv/unit/vmac`` in 145s
    * - 16
      - axi
      - control
      - joined
-     - killed by ``dv/unit/axi`` in 21s
+     - killed by ``dv/unit/axi`` in 18s
    * - 17
      - commit
      - control
      - joined
-     - killed by ``random_vec_s1`` in 115s
+     - killed by ``random_vec_s1`` in 124s
    * - 18
      - vmac
      - data
      - joined
-     - killed by ``dv/unit/vmac`` in 598s
+     - killed by ``dv/unit/vmac`` in 324s
    * - 19
      - valu
      - data
      - joined
-     - killed by ``dv/unit/vector`` in 55s
+     - killed by ``dv/unit/vector`` in 34s
    * - 20
      - vslot_e1
      - data
      - joined
-     - not run
+     - killed by ``dv/unit/vmac`` in 322s
    * - 21
      - vmac
      - data
@@ -899,62 +899,62 @@ to 71 s.
      - agu
      - data
      - joined
-     - killed by ``dv/unit/lsu`` in 88s
+     - killed by ``dv/unit/lsu`` in 39s
    * - 24
      - vperm
      - data
      - joined
-     - killed by ``dv/unit/vector`` in 71s
+     - killed by ``dv/unit/vector`` in 31s
    * - 25
      - agu
      - data
      - joined
-     - not run
+     - had not finished when this table was written
    * - 26
      - scalar
      - data
      - joined
-     - not run
+     - killed by ``scalar_loop_corners`` in 138s
    * - 27
      - vmac_acc
      - data
      - joined
-     - not run
+     - killed by ``dv/unit/vmac`` in 144s
    * - 28
      - valu_lane
      - data
      - joined
-     - not run
+     - killed by ``dv/unit/vector`` in 21s
    * - 29
      - srf
      - data
      - joined
-     - not run
+     - killed by ``scalar_alu`` in 175s
    * - 30
      - vmac_rdo
      - data
      - joined
-     - not run
+     - killed by ``dv/unit/vmac`` in 143s
    * - 31
      - ptcm
      - control
      - joined
-     - not run
+     - killed by ``dv/unit/fetch`` in 16s
    * - 32
      - align
      - control
      - joined
-     - not run
+     - killed by ``dv/unit/fetch`` in 33s
    * - 33
      - acc
      - data
      - joined
-     - not run
+     - killed by ``dv/unit/vmac`` in 260s
    * - 34
      - acc
      - data
      - joined
-     - not run
+     - killed by ``dv/unit/vmac`` in 147s
    * - 35
      - dtcm
      - control

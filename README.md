@@ -149,7 +149,7 @@ with it. Targets are the specification's.
 | Upset campaign, 10,000 single-bit upsets | 99.5 % corrected and logged, the rest trapped | 594 proportional runs: 584 corrected, logged and identical, 10 overwritten before any read, none trapped, silent or hung. Not yet 10,000 runs, and not rerun on the final merge | `make campaign` |
 | Lint, Verilator `-Wall` and slang | clean | clean | `make lint` |
 | Latches, loops, undriven or multiply driven nets | none | none | `make elab` |
-| One-line RTL mutants killed | every joined row, at most two waived | 30 rows are run (15 control, 15 data) and 2 waived. On the design before the timing work, 18 rows were killed by their named tests and 1 proved equivalent with eqy, and 8 were not reached in that run. Of rows 35 to 37, drawn in place of three rows whose lines changed with the timing work, two were killed and row 37 survives (`doc/test_plan.rst`, Mutants) | `make mutants` |
+| One-line RTL mutants killed | every joined row, at most two waived | 30 rows are run (15 control, 15 data) and 2 waived. In the `make ci` run below, on the design before the timing work, 27 rows were killed by their named tests, 1 was proved equivalent with eqy and row 25 had not finished when this was written. Of rows 35 to 37, drawn in place of rows 03 to 05 whose lines changed with the timing work, two were killed and row 37 survives (`doc/test_plan.rst`, Mutants) | `make mutants` |
 | RTL lines hit under `rtl/`, top-level and unit tests | at least 90 % | 99.6 % of 1,847 | `make coverage` |
 | RTL branches hit under `rtl/` | at least 90 % | 95.7 % of 4,137 | `make coverage` |
 | Test-plan cover-point bins hit | every cover point reported | 460 of 505 | `make coverage` |
@@ -169,7 +169,7 @@ it at a load of 20 to 40, took 10 s for Verilator lint, 2 s for slang, 22 s
 for elaboration, 762 s for the top-level testbench build, 784 s for the unit
 testbenches and 748 s for the proofs, the last three side by side, then 700 s
 for the instrumented top-level tests and 17 s for the coverage merge, which
-met both targets. The mutants were still running when this revision was
-written. In the last run on an idle machine, before this change, the unit
+met both targets. The mutants took about 12 minutes after that, and the last
+row was still running when this revision was written. In the last run on an idle machine, before this change, the unit
 testbenches took 199 s and the proofs 105 s, so the whole run has not yet
 been timed against the half hour that CI aims at.
