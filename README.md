@@ -170,6 +170,6 @@ for elaboration, 762 s for the top-level testbench build, 784 s for the unit
 testbenches and 748 s for the proofs, the last three side by side, then 700 s
 for the instrumented top-level tests and 17 s for the coverage merge, which
 met both targets. The mutant step had run for 10 minutes, with one row left,
-row was still running when this revision was written. In the last run on an idle machine, before this change, the unit
-testbenches took 199 s and the proofs 105 s, so the whole run has not yet
-been timed against the half hour that CI aims at.
+when this revision was written. In the last run on an idle machine, before
+this change, the unit testbenches took 199 s and the proofs 105 s, so the
+whole run has not yet been timed against the half hour that CI aims at.
