@@ -1029,27 +1029,61 @@ list by row number. A draw may be restricted to a list of files. The first draw
 (seed ``loughor-mutants-1``) covered the whole RTL. The second
 (``loughor-mutants-2``) covered the units built since then (replay and
 repair, the scrubber, injection, the APB port, both TCMs and fetch) and
-added four rows, which brought the rows that are run to thirty.
+added four rows, which brought the rows that are run to thirty. The lines of
+rows 03 (load-store unit), 04 (decode) and 05 (data TCM) changed with the
+timing work, so those rows left the table, and the third draw
+(``loughor-mutants-3``) over the same three files added rows 35 to 37 in
+their place.
 
 ``make mutants`` copies the tree for each joined row, applies the row and
-runs its tests in order. The row passes when one of them fails, and a
-testbench watchdog counts as a failure. A failed build, a wall-clock
-time-out or a missing test fails the row. A test listed in
-``dv/tests/known_fail.list`` is skipped, because it also fails on the design
-itself. A row marked equivalent reruns its eqy proof
-(``dv/mutants/mutant_<id>.eqy``) instead. New rows wait until their tests pass
-on the design and then join. A row leaves the table only when it does not
-build or its line is gone, and the two waived rows give their reasons in the
-table.
+runs its tests in order. The killing test is listed first, and the first
+failure ends the row and passes it. A testbench watchdog counts as a
+failure. A failed build, a wall-clock time-out or a missing test fails the
+row. A test listed in ``dv/tests/known_fail.list`` is skipped, because it
+also fails on the design itself. A row marked equivalent reruns its eqy proof
+(``dv/mutants/mutant_<id>.eqy``) instead, and the row fails unless eqy
+reports the designs equivalent. New rows wait until their tests pass on the
+design and then join. The two waived rows give their reasons in the table.
 
-The copies share one ccache folder. Every testbench is built from paths
-relative to its tree, so a copy recompiles only the Verilator output group
-that holds the C++ its mutant changes.
+A row leaves the table only when it does not build or its line is gone. A
+row whose old line is no longer in its file fails the run by name, whether it
+is run or waived, and never passes or drops out silently. It is then removed
+and a new draw under its own seed line tops the table up again. A table that
+does not run thirty rows, or waives more than two, fails as well.
 
-In this landing the machine ran at a load of 25 to 38 on 8 cores, and we
-ran rows one group at a time with ``bash dv/scripts/mutants.sh run ID...``
-instead of the whole step. The table gives each row's result from those runs.
-A time-out there is a failed row, never a kill.
+The copies share one ccache folder with the test builds. Every testbench is
+verilated from paths relative to its tree and with ``--output-groups 0``, so
+each copy gets the same C++ files as the test build, and a mutant recompiles
+only the files that hold the code it changes. A mutant that changes a class
+header, for example by making a signal constant, recompiles its whole
+testbench. In ``make ci`` the tests run with coverage, so the mutants are
+built with coverage too and find the objects of the test builds in the cache.
+
+gcc never writes a precompiled header the same way twice, and with equal fast
+and slow optimization levels the two headers of a Verilator build have one
+compiler command. ``dv/scripts/objcache.sh`` therefore caches the slow header
+under a namespace of its own. Without it the cache hands back one header for
+both, and every object compiled against the other one misses.
+
+``make mutants`` starts the top-level rows and the equivalence proofs first,
+then the MAC rows and then the rest, ``JOBS`` rows at a time. In ``make ci``
+it runs beside the top-level tests at a lower priority.
+
+Rows 02 to 34 ran in the ``make ci`` run of the README on a clean clone of
+the design before the timing work was merged, at ``JOBS=8`` and a load of 20
+to 40 on 8 cores, after the tests of that run. A top-level row took 124 s to
+257 s when its testbench came from the cache apart from its own module, and
+400 s for row 09, whose change reaches a class header and so recompiles the
+whole testbench. A load-store row took 39 s to 132 s, a MAC row 143 s to
+324 s and an AXI, vector or fetch row 16 s to 34 s. A time-out is a failed
+row, never a kill.
+
+Rows 35 to 37 were drawn after that run and ran on the merged design with
+``JOBS=3 LDSP_COVERAGE=1 bash dv/scripts/mutants.sh run 35 36 37``. Row 37
+survives the load-store testbench. Its changed reset value is read only
+behind ``ls_core_req_e1`` and in the E1 field parity, where sixteen ones
+leave the parity unchanged, so it still needs an eqy proof with the data TCM
+in scope, and ``make mutants`` fails on it until then.
 
 .. list-table::
    :header-rows: 1
@@ -1059,7 +1093,7 @@ A time-out there is a failed row, never a kill.
      - Unit
      - Class
      - Status
-     - Result in this landing
+     - Result
    * - 01
      - issue
      - control
@@ -1069,92 +1103,77 @@ A time-out there is a failed row, never a kill.
      - fetch
      - control
      - equivalent
-     - proved equivalent by eqy in 116s
-   * - 03
-     - lsu
-     - control
-     - joined
-     - killed by ``dv/unit/lsu`` in 431s
-   * - 04
-     - decode
-     - control
-     - joined
-     - build ran past the 900s limit, failed
-   * - 05
-     - dtcm
-     - control
-     - joined
-     - killed by ``dv/unit/lsu`` in 474s
+     - proved equivalent by eqy in 91s
    * - 06
      - read_err
      - control
      - joined
-     - build ran past the 900s limit, failed
+     - killed by ``vec_ecc`` in 147s
    * - 07
      - scalar
      - data
      - joined
-     - build ran past the 900s limit, failed
+     - killed by ``scalar_alu`` in 147s
    * - 08
      - scoreboard
      - control
      - joined
-     - not run
+     - killed by ``scalar_hazard`` in 257s
    * - 09
      - decode
      - control
      - joined
-     - not run
+     - killed by ``scalar_alu`` in 400s
    * - 10
      - commit
      - control
      - joined
-     - not run
+     - killed by ``scalar_parity`` in 160s
    * - 11
      - lsu
      - control
      - joined
-     - killed by ``dv/unit/lsu`` in 330s
+     - killed by ``dv/unit/lsu`` in 51s
    * - 12
      - loop_ctl
      - control
      - joined
-     - killed by ``dv/unit/fetch`` in 210s
+     - killed by ``dv/unit/fetch`` in 25s
    * - 13
      - axi_wr
      - control
      - joined
-     - killed by ``dv/unit/axi`` in 15s
+     - killed by ``dv/unit/axi`` in 16s
    * - 15
      - vslot_e1
      - data
      - joined
-     - not run
+     - killed by ``dv/unit/vmac`` in 145s
    * - 16
      - axi
      - control
      - joined
-     - killed by ``dv/unit/axi`` in 13s
+     - killed by ``dv/unit/axi`` in 18s
    * - 17
      - commit
      - control
      - joined
-     - not run
+     - killed by ``random_vec_s1`` in 124s
    * - 18
      - vmac
      - data
      - joined
-     - not run
+     - killed by ``dv/unit/vmac`` in 324s
    * - 19
      - valu
      - data
      - joined
-     - killed by ``dv/unit/vector`` in 15s
+     - killed by ``dv/unit/vector`` in 34s
    * - 20
      - vslot_e1
      - data
      - joined
-     - not run
+     - killed by ``dv/unit/vmac`` in 322s
    * - 21
      - vmac
      - data
@@ -1164,98 +1183,77 @@ A time-out there is a failed row, never a kill.
      - agu
      - data
      - joined
-     - killed by ``dv/unit/lsu`` in 337s
+     - killed by ``dv/unit/lsu`` in 39s
    * - 24
      - vperm
      - data
      - joined
-     - killed by ``dv/unit/vector`` in 10s
+     - killed by ``dv/unit/vector`` in 31s
    * - 25
      - agu
      - data
      - joined
-     - killed by ``dv/unit/lsu`` in 462s
+     - had not finished when this table was written
    * - 26
      - scalar
      - data
      - joined
-     - not run
+     - killed by ``scalar_loop_corners`` in 138s
    * - 27
      - vmac_acc
      - data
      - joined
-     - not run
+     - killed by ``dv/unit/vmac`` in 144s
    * - 28
      - valu_lane
      - data
      - joined
-     - killed by ``dv/unit/vector`` in 16s
+     - killed by ``dv/unit/vector`` in 21s
    * - 29
      - srf
      - data
      - joined
-     - not run
+     - killed by ``scalar_alu`` in 175s
    * - 30
      - vmac_rdo
      - data
      - joined
-     - not run
+     - killed by ``dv/unit/vmac`` in 143s
    * - 31
      - ptcm
      - control
      - joined
-     - killed by ``dv/unit/fetch`` in 208s
+     - killed by ``dv/unit/fetch`` in 16s
    * - 32
      - align
      - control
      - joined
-     - killed by ``dv/unit/fetch`` in 138s
+     - killed by ``dv/unit/fetch`` in 33s
    * - 33
      - acc
      - data
      - joined
-     - killed by ``dv/unit/vmac`` in 615s
+     - killed by ``dv/unit/vmac`` in 260s
    * - 34
      - acc
      - data
      - joined
-     - killed by ``dv/unit/vmac`` in 580s
-
-Build times measured in these runs, with the object cache:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 25 25
-
-   * - Build
-     - Cold (s)
-     - From the cache (s)
-   * - Fetch testbench, unmutated
-     - 235
-     - 40
-   * - Load-store testbench, unmutated
-     - 331
-     - not run
-   * - MAC testbench, unmutated
-     - 1012
-     - not run
-   * - Top-level testbench, unmutated
-     - 677
-     - not run
-   * - Vector testbench, unmutated
-     - 283
-     - not run
-   * - AXI testbench, unmutated
-     - 193
-     - not run
-
-A mutant misses the cache only for the C++ that its change touches. Each
-vector and AXI mutant took 10 s to 16 s including its simulation, a
-load-store mutant 330 s to 474 s and a fetch mutant 138 s to 210 s. The first three
-top-level mutants and the first attempt at both accumulator mutants ran past
-the 900 s limit, because Verilator groups its C++ per build job and a change
-recompiles its whole group. The whole ``make mutants`` step was not timed in
-this landing.
+     - killed by ``dv/unit/vmac`` in 147s
+   * - 35
+     - dtcm
+     - control
+     - joined
+     - killed by ``dv/unit/lsu`` in 274s
+   * - 36
+     - decode
+     - control
+     - joined
+     - killed by ``scalar_loops`` on the mutant's build, after ``scalar_illegal`` and ``scalar_bundles`` let it survive in 440s
+   * - 37
+     - lsu
+     - control
+     - joined
+     - survived after 283s, failed
 
 Cover points
 ------------
@@ -1307,7 +1305,9 @@ with Verilator line and branch coverage and the covergroups
 (``--coverage-line --coverage-user``), runs the top-level test list and the
 unit testbenches, merges the data with ``verilator_coverage`` and reports the
 lines and branches of every file under ``rtl/`` as lcov counts them from that
-data. A line is hit when any of its coverage points is hit, and a line with
+data. In ``make ci`` the test step itself runs instrumented, so every test
+runs once, gives its pass or fail and leaves its data file, and the coverage
+step only merges and reports. A line is hit when any of its coverage points is hit, and a line with
 several points (both arms of an ``if``, a conditional operator) gives one
 branch per point. Testbench files do not count.
 
@@ -1323,10 +1323,11 @@ each under its reason, and the report prints the excluded source lines. Only
 code that no input can reach is excluded. Today that is the two
 elaboration-time functions that build the SECDED tables.
 
-The MAC unit testbench is not rebuilt with coverage, because its instrumented
+The MAC unit testbench is not built with coverage, because its instrumented
 build takes longer than CI allows. The top-level tests reach every line and
 branch of the MAC files. The netlist check of ``dv/unit/tmr`` has no
-Verilator model and gives no coverage.
+Verilator model, and ``dv/unit/iss`` runs only the reference model, so
+neither gives coverage.
 
 Proofs
 ------
