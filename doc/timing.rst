@@ -212,24 +212,20 @@ Where area buys no protection or throughput
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Most of the area is the specified width (five 256-bit read ports, sixteen MAC
-lanes, a nine-word store buffer entry) and its code bits. We found these
-places where the logic does the same work twice. None of
-them has been changed yet.
+lanes, a nine-word store buffer entry) and its code bits. We looked at two
+places where the logic seemed to do the same work twice.
 
-- Load correction in ``ldsp_lsu_align`` (83,000 um2) runs a full decoder on
-  each of the 16 bank words in E3, although E2 has already formed and
-  registered the 16 syndromes (``ls_syn_e3``) and at most nine words are used.
-  Correcting from the registered syndromes after the word rotation would need
-  nine syndrome-to-bit decoders and no syndrome trees. We estimate that this
-  saves about half of the unit.
-- Issue holds two forwarding networks per operand class (``u_sfwd_r``,
-  ``u_vfwd_r``, ``u_sfwd_e1``, ``u_vfwd_e1``, together 238,000 um2). The R
-  network of the vector operands only feeds the E1 operand registers, and
-  the E1 network re-forwards those registers in every E1 cycle. A producer
-  that is in E3 when its consumer is in R is in C during the consumer's
-  first E1 cycle, where the E1 network reaches it, so the R vector network
-  only needs its three C sources. Dropping the E3 source would save about a
-  quarter of ``u_vfwd_r`` (87,000 um2) by our estimate.
+- Issue held two forwarding networks per operand class. The R network of the
+  vector operands only feeds the E1 operand registers, and a producer that
+  is in E3 when its consumer is in R is in C during the consumer's first E1
+  cycle, where the E1 network reaches it. The E3 source of ``u_vfwd_r`` is
+  therefore removed, and issue went from 467,212 to 423,836 um2.
+- Load correction in ``ldsp_lsu_align`` runs a full decoder on each of the 16
+  bank words in E3, although E2 has already registered their syndromes.
+  Correcting from the registered syndromes would roughly halve the unit
+  (7,279 to 3,760 generic cells in a trial), but the full decoders also
+  correct a flip in the E3 raw data register, which nothing else protects.
+  They buy protection, so they stay.
 
 Timing after global placement
 -----------------------------
@@ -411,61 +407,175 @@ program TCM address takes another 17 ns. Both paths that we expected to be
 long are therefore one path, because the taken-branch redirect is
 qualified by issue and issue by the E1 hold.
 
-Proposed RTL fixes
-~~~~~~~~~~~~~~~~~~
+RTL changes for timing
+~~~~~~~~~~~~~~~~~~~~~~
 
-Each fix keeps the 64 MHz clock, the two-cycle taken-branch penalty, the
-12-cycle replay limit, the 85 % MAC figure and the DMA bounds. None is
-implemented yet, and each must be timed again with ``make pnr-place-timing``
-after it lands.
+We made two rounds of RTL changes, each kept cycle for cycle within the
+specification's figures (two-cycle taken branch, 12-cycle replay limit,
+85 % MAC-slot use, DMA wait and throughput), and each reviewed as
+DR-26 to DR-34 of ``doc/design_review.rst`` where the pipeline or an arbiter
+changed.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 20 58
+   :widths: 10 30 60
 
-   * - Path
-     - Files (unit)
-     - Proposed change
-   * - E1 hold (forward, AGU, overlap, arbiter)
-     - ``ldsp_lsu.v``, ``ldsp_agu.v``, ``ldsp_stbuf.v``, ``ldsp_issue.v``
-       (dmem, front of issue)
-     - Move the address generator, the word span and bank set and the
-       store-buffer overlap check into R, on the R-forwarded base, and
-       register the bank set, row and overlap into E1. E1 then arbitrates
-       from flops and the hold is a few gates deep. A post-modified pointer
-       is forwarded inside the AGU from its own E1 result, so a chain of
-       post-modify loads (the FIR inner loop) never stalls. A base that
-       the scalar ALU produces in the bundle just before costs one interlock
-       cycle, which the scoreboard must then express.
-   * - Hold fan-out into E1 registers
-     - ``ldsp_issue.v``, ``ldsp_vslot_e1.v``, ``ldsp_vmac.v``, ``ldsp_valu.v``
-     - With the hold from flops (above) the fan-out tree is the only delay
-       left. Register a copy of each hold source per unit so each unit
-       drives its own E1 enables.
-   * - Redirect qualified by the hold
-     - ``ldsp_scalar.v``, ``ldsp_issue.v``, ``ldsp_fetch.v`` (front, scalar)
-     - Send the redirect when a taken branch is in R with its operands ready
-       (``!iss_stall_r``), whether or not E1 holds, and keep fetch at the
-       target while R waits. The target then arrives no later than today,
-       so the two-cycle penalty stays, and ``ls_hold_e1`` leaves the path
-       to the program TCM.
-   * - Branch compare to the program TCM address
-     - ``ldsp_scalar.v``, ``ldsp_fetch.v``, ``ldsp_ptcm.v`` (front, scalar)
-     - Compute the target and the fall-through line rows and both bank
-       requests in D, from the decoded offset and PC, so that the R compare
-       only selects between two registered rows at the macro pins. JR and
-       CALLR keep the register target and are the only case that adds an
-       adder after the forward.
-   * - Redirect to DMA grant to AXI
-     - ``ldsp_ptcm.v``, ``ldsp_axi_rd.v``, ``ldsp_axi_wr.v`` (front, dmem)
-     - Give the AXI side the program TCM grant one cycle late, as a
-       registered acknowledgement, so the burst counters never see the
-       arbitration of the same cycle. The measured longest DMA wait is 5
-       cycles against a bound of 16, so the extra cycle fits.
-   * - Forward before the AGU
-     - ``ldsp_issue.v`` (issue)
-     - Taken care of by the first fix, because the R forward already exists
-       and the E1 forward then feeds only data paths.
+   * - Round
+     - Path
+     - Change
+   * - 1
+     - E1 hold (forward, AGU, overlap, arbiter)
+     - The base and index of a load or store are read in R. The address
+       generator, word span, bank set, rows, lanes and an overlap vector over
+       the store-buffer entries are formed in R and registered into E1 with
+       parity, so E1 arbitrates from flops. The post-modified pointer is
+       forwarded to R from its E1 register. A base from the SB ALU in the
+       bundle before now costs one stall (``doc/isa.rst``).
+   * - 1
+     - Redirect qualified by the hold
+     - A taken transfer sends its redirect from R once its own operands are
+       ready, whether or not E1 holds. A flag kept with the R bundle stops a
+       second redirect. The E1 hold and the squash no longer reach the
+       program TCM.
+   * - 1
+     - Branch target
+     - D computes the target, loop-end and fall-through PCs and registers
+       them into R under the D-to-R parity, so R only selects.
+   * - 1
+     - Program TCM grant to the AXI counters
+     - Each AXI channel feeds its TCM port from a two-beat queue and retires
+       a beat on a registered grant, for both TCMs, so no arbitration reaches
+       a burst counter in its own cycle.
+   * - 2
+     - Branch compare to the macro address
+     - D also registers the even-bank row of the target and the
+       fall-through, JR and CALLR form both candidate rows in parallel, and
+       the program TCM ranks the replay on the fetch flag alone. The 10-bit
+       increment before the macro address pins is gone.
+   * - 2
+     - E1 field parity
+     - The post-modified pointer is checked by a complemented copy instead
+       of sitting in the E1 parity tree behind the pointer adder.
+
+After round 1 the worst path no longer runs through the address generator,
+the redirect or the AXI counters. It starts at the triplicated store-buffer
+head pointer and runs through the entry select, the SECDED decode of the
+head's address and mask word, its bank set, the data TCM arbiter, the core
+grant and ``ls_hold_e1`` (22.5 ns), then the hold fan-out, ``iss_issue_r``,
+the D take (34.2 ns), the aligner step and the ripple decrement of the
+aligner's loop count (41.8 ns). Round 2 did not touch that path.
+
+The changes we see for the next round, none of them made yet:
+
+- Register the corrected address, masks and bank set of the store-buffer
+  head when the head changes, with their own check bits, so a drain
+  requests its banks from flops.
+- Decouple the D take from this cycle's issue with a one-entry buffer
+  between D and R, so ``ls_hold_e1`` ends at R.
+- Keep the decremented loop counts in registers so that a step only
+  selects.
+- Buffer or duplicate the hold per consuming unit (about 3,000 E1 enables).
+
+Timing after the changes
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each round was synthesized with ``make synth`` and placed and timed with the
+same two commands as the first run, in a build folder of its own. Round 1 was
+measured on an integration revision that also carried the smaller load
+correction that we later withdrew (above).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Figure (slow corner, placement parasitics)
+     - Before
+     - Round 1
+     - Round 2
+   * - Worst setup slack
+     - -38.29 ns
+     - -26.68 ns
+     - ROUND2_WNS
+   * - Total negative slack
+     - -251,079 ns
+     - -293,991 ns
+     - ROUND2_TNS
+   * - Failing endpoints (clk group)
+     - 21,603
+     - 22,478
+     - ROUND2_FEP
+   * - Worst reset recovery slack
+     - -0.42 ns
+     - -1.27 ns
+     - ROUND2_REC
+   * - Worst hold slack, fast corner, before clock tree
+     - -0.35 ns
+     - -0.21 ns
+     - ROUND2_HOLD
+   * - Cells after repair, macros included
+     - 314,027
+     - 383,849
+     - ROUND2_CELLS
+
+The worst slack moved up by 11.6 ns in round 1, but the total got worse,
+because every unit's E1 registers still wait for the hold and the design
+grew. Worst setup slack per unit after round 1:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Unit
+     - Failing endpoints
+     - Worst slack (ns)
+   * - fetch
+     - 494
+     - -26.68
+   * - issue
+     - 1,929
+     - -25.99
+   * - errctl
+     - 583
+     - -25.52
+   * - decode
+     - 255
+     - -22.55
+   * - dtcm
+     - 1,979
+     - -22.47
+   * - scrub
+     - 90
+     - -21.50
+   * - lsu
+     - 4,541
+     - -20.17
+   * - ptcm
+     - 183
+     - -19.63
+   * - vmac
+     - 1,695
+     - -19.05
+   * - valu
+     - 515
+     - -17.64
+   * - scalar
+     - 169
+     - -17.21
+   * - axi
+     - 6
+     - -16.72
+   * - vrf
+     - 4,992
+     - -14.94
+   * - srf
+     - 1,248
+     - -11.25
+   * - acc
+     - 3,008
+     - -10.94
+   * - commit
+     - 748
+     - -9.64
 
 Store-buffer flag triplication on the netlist
 ---------------------------------------------
@@ -493,4 +603,5 @@ Not done yet
   been run. ``make pnr`` goes on to them but has not been run past
   placement.
 - The run with the flow's own synthesis has not reached placement.
-- The proposed RTL fixes are not implemented.
+- Timing is not closed after two rounds of RTL changes. The changes listed
+  for a next round above are not made.
