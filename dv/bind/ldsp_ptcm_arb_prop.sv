@@ -5,6 +5,7 @@ module ldsp_ptcm_arb_prop (
     input logic        fe_req_f1,
     input logic        fe_redirect_f1,
     input logic [10:0] fe_line_f1,
+    input logic [ 9:0] fe_row_f1,
     input logic        pt_gnt_f1,
     input logic        pair_gnt,   // a two-line read, redirect or replay
     input logic [ 1:0] seq_gnt,
@@ -30,7 +31,8 @@ module ldsp_ptcm_arb_prop (
   wire [1:0] side_gnt = dma_gnt | rep_gnt | inj_gnt | scr_gnt;
 
   // Rows of a redirect, the even bank taking line + 1 when the line is odd
-  wire [9:0] even_row = fe_line_f1[10:1] + {9'd0, fe_line_f1[0]};
+  // Fetch forms the even-bank row, and its own checker ties it to the line.
+  wire [9:0] even_row = fe_row_f1;
   wire [9:0] odd_row = fe_line_f1[10:1];
 
   // Users of each bank, at most one bit set in each
@@ -108,6 +110,7 @@ bind ldsp_ptcm ldsp_ptcm_arb_prop u_ptcm_arb_prop (
     .fe_req_f1     (fe_req_f1),
     .fe_redirect_f1(fe_redirect_f1),
     .fe_line_f1    (fe_line_f1),
+    .fe_row_f1     (fe_row_f1),
     .pt_gnt_f1     (pt_gnt_f1),
     .pair_gnt      (pair_gnt),
     .seq_gnt       (seq_gnt),
