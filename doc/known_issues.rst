@@ -8,25 +8,21 @@ Each line gives the reason. The tests named here stay in the suite.
 Targets not met or not measured
 -------------------------------
 
-- Timing at 64 MHz is not closed. After floorplan, global placement and
-  repair the worst setup slack at the slow corner is -38.29 ns and the total
-  negative slack -251,079 ns over 21,603 endpoints (``make pnr-place-timing``,
-  placement parasitics). The failing logic is one chain from the E1 operand
-  forward through the address generator, the store-buffer overlap check, the
-  data TCM bank grant and the E1 hold into issue, the taken-branch redirect,
-  the program TCM arbiter and the AXI burst counters. The worst slack per
-  unit and the proposed RTL fixes are in ``doc/timing.rst``. The address
-  generator, bank set and overlap check now run in R, so the E1 hold comes
-  from E1 flops and the bank grant, but the core has not been placed and
-  timed again since. Clock tree synthesis, routing and hold repair have not
-  been run, so ``make pnr`` does not pass.
-- The taken-transfer redirect now leaves R before issue and selects between
-  target PCs registered in D, so the E1 hold and the squash no longer reach
-  the program TCM address (a Yosys fan-out selection finds no path). The
-  program TCM still forms the even-bank row of a two-line read from the line
-  after that select, so one 10-bit increment remains between the R compare
-  and the macro address pins. Placement timing has not been run again on
-  this change.
+- Timing at 64 MHz is not closed after two rounds of RTL changes. After the
+  first round (address generation and bank set in R, the early redirect,
+  target PCs from D, the AXI beat queues) the worst setup slack after
+  floorplan, global placement and repair is -26.68 ns at the slow corner
+  with placement parasitics, down from -38.29 ns, and the total negative
+  slack -293,991 ns over 22,478 endpoints (``make pnr-place-timing``). The
+  worst path runs from the store-buffer head pointer through the decode of
+  the head's address, the data TCM arbiter and ``ls_hold_e1`` into issue,
+  the D take and the aligner's loop count. Every unit still has failing
+  endpoints, from -26.68 ns in fetch to -9.64 ns in commit, and the reset
+  tree fails recovery by up to 1.27 ns. The second round (registered
+  even-bank rows, the pointer copy) was timed by unit synthesis only, not
+  placed. ``doc/timing.rst`` gives the paths and the changes for a next
+  round. Clock tree synthesis, routing and hold repair have not been run,
+  so ``make pnr`` does not pass.
 - The upset campaign misses its target. Of 10,000 runs (``make campaign``,
   seeds 1 to 10,000) the program read the upset word in 359, and 356 of them
   ended corrected, logged and identical to the model, which is 99.16 %

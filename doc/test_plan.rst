@@ -856,8 +856,11 @@ a parity register.
 No run was late. The program read the upset word in 359 runs, and 356 of
 them ended corrected, which is 99.16 % against the required 99.5 %. The three
 others ended with the right data and a log that differs from the model
-(``campaign_fetch_slot`` and ``campaign_acc_lane`` in the known issues).
-Counting the words that only the closing read found as read, 9,837 of 9,840
+(``campaign_fetch_slot`` and ``campaign_acc_lane``). The first logged the
+slot field of the syllable before correction, and the second is a CMULR
+that replaces a flipped lane without reading it, which the model counted as
+a read. Both are fixed since, and both tests pass, but the 10,000 runs have
+not been repeated on the fixed design. Counting the words that only the closing read found as read, 9,837 of 9,840
 runs ended corrected (99.97 %). No run was silent, trapped or hung.
 
 Because the proportional draw leaves the small arrays with few runs, we also

@@ -88,101 +88,119 @@ macros of the two TCMs.
      - Flop area (um2)
      - Share
    * - dtcm
-     - 21,587
-     - 2,447
-     - 3,393,247
-     - 119,876
-     - 40.0 %
+     - 33,019
+     - 2,877
+     - 3,492,247
+     - 140,941
+     - 38.1 %
    * - ptcm
-     - 3,705
-     - 249
-     - 1,263,705
-     - 12,198
-     - 14.9 %
+     - 4,574
+     - 341
+     - 1,276,707
+     - 16,705
+     - 13.9 %
    * - vrf
-     - 42,767
+     - 57,055
      - 4,992
-     - 819,519
+     - 979,269
      - 244,552
-     - 9.7 %
-   * - vmac
-     - 50,185
-     - 2,954
-     - 639,014
-     - 144,713
-     - 7.5 %
+     - 10.7 %
    * - lsu
-     - 32,428
-     - 4,472
-     - 573,262
-     - 219,078
-     - 6.8 %
+     - 45,056
+     - 4,685
+     - 712,697
+     - 229,513
+     - 7.8 %
+   * - vmac
+     - 50,159
+     - 2,954
+     - 638,845
+     - 144,713
+     - 7.0 %
    * - issue
-     - 36,968
-     - 2,267
-     - 467,212
-     - 111,058
-     - 5.5 %
+     - 29,333
+     - 2,271
+     - 424,305
+     - 111,254
+     - 4.6 %
    * - acc
-     - 12,213
+     - 26,210
      - 3,008
-     - 300,222
+     - 410,308
      - 147,358
-     - 3.5 %
-   * - valu
-     - 18,181
-     - 1,098
-     - 258,242
-     - 53,790
-     - 3.0 %
+     - 4.5 %
    * - srf
-     - 14,047
+     - 19,828
      - 1,248
-     - 250,376
+     - 307,491
      - 61,138
-     - 3.0 %
-   * - commit
-     - 10,588
-     - 750
-     - 142,078
-     - 36,742
-     - 1.7 %
+     - 3.4 %
+   * - valu
+     - 18,234
+     - 1,098
+     - 258,463
+     - 53,790
+     - 2.8 %
    * - fetch
-     - 7,651
-     - 943
-     - 116,561
-     - 46,196
-     - 1.4 %
+     - 12,091
+     - 1,102
+     - 181,444
+     - 53,986
+     - 2.0 %
+   * - commit
+     - 11,962
+     - 752
+     - 161,859
+     - 36,840
+     - 1.8 %
    * - axi
-     - 3,864
-     - 905
-     - 78,874
-     - 44,335
-     - 0.9 %
+     - 4,731
+     - 1,125
+     - 98,148
+     - 55,112
+     - 1.1 %
    * - scalar
-     - 5,205
-     - 451
-     - 71,937
-     - 22,094
+     - 5,131
+     - 452
+     - 71,398
+     - 22,143
      - 0.8 %
    * - errctl
-     - 2,839
-     - 553
-     - 47,040
-     - 27,091
+     - 3,376
+     - 615
+     - 54,627
+     - 30,128
      - 0.6 %
    * - decode
-     - 2,226
-     - 229
-     - 35,123
-     - 11,218
-     - 0.4 %
+     - 2,736
+     - 275
+     - 42,456
+     - 13,472
+     - 0.5 %
+   * - scrub
+     - 628
+     - 209
+     - 14,309
+     - 10,239
+     - 0.2 %
    * - apb
-     - 788
-     - 65
-     - 10,332
-     - 3,184
+     - 967
+     - 66
+     - 12,347
+     - 3,233
      - 0.1 %
+   * - inject
+     - 277
+     - 93
+     - 7,085
+     - 4,556
+     - 0.1 %
+   * - repair
+     - 246
+     - 42
+     - 4,414
+     - 2,058
+     - 0.0 %
    * - sync
      - 20
      - 20
@@ -190,23 +208,26 @@ macros of the two TCMs.
      - 980
      - 0.0 %
    * - core total
-     - 266,418
-     - 26,651
-     - 8,484,618
-     - 1,305,601
+     - 326,658
+     - 28,225
+     - 9,165,343
+     - 1,382,709
      - 100.0 %
 
-The standard cells take 4.24 mm2 (266,418 cells with the 38 macros counted
-as cells, 26,651 flops) and the macros 4.25 mm2. Without the cross-boundary
-optimization the same run gives 279,585 cells. The difference is logic whose
-outputs nothing in the core reads, such as the store data that the load-store
-unit carries to C only for the testbench trace.
+The table is from the revision with both rounds of timing changes. The
+standard cells take 4.92 mm2 (326,658 cells with the 38 macros counted as
+cells, 28,225 flops) and the macros 4.25 mm2. The first table of these
+notes, 266,418 cells, was taken before the repair, injection and scrubber
+ports of the register files and TCMs were connected, which is where the
+vector file, the accumulators and the scalar file grew. The timing changes
+added the registered E1 address fields and their parity to the load-store
+unit and removed the E3 source of the R vector forward from issue.
 
-Of the data TCM, 3.03 mm2 are macros and 0.36 mm2 are the bank arbiters and
+Of the data TCM, 3.03 mm2 are macros and 0.46 mm2 are the bank arbiters and
 read-modify-write paths. Of the program TCM, 1.22 mm2 are macros. The
-standard-cell area is therefore led by the vector register file (0.82 mm2),
-the MAC (0.64 mm2), the load-store unit (0.57 mm2) and issue (0.47 mm2).
-Flops are 31 % of the standard-cell area.
+standard-cell area is therefore led by the vector register file (0.98 mm2),
+the load-store unit (0.71 mm2), the MAC (0.64 mm2), issue (0.42 mm2) and the
+accumulators (0.41 mm2). Flops are 28 % of the standard-cell area.
 
 Where area buys no protection or throughput
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -479,43 +500,39 @@ The changes we see for the next round, none of them made yet:
 Timing after the changes
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each round was synthesized with ``make synth`` and placed and timed with the
-same two commands as the first run, in a build folder of its own. Round 1 was
-measured on an integration revision that also carried the smaller load
-correction that we later withdrew (above).
+Round 1 was synthesized with ``make synth`` and placed and timed with the
+same two commands as the first run, in a build folder of its own, on an
+integration revision that also carried the smaller load correction that we
+later withdrew (above). The run took 2 hours on the shared machine. Round 2
+was started the same way but stopped after synthesis, because it could not
+finish in the time left, so its only figures are the unit syntheses of the
+changed modules in the table below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 50 25 25
 
    * - Figure (slow corner, placement parasitics)
      - Before
      - Round 1
-     - Round 2
    * - Worst setup slack
      - -38.29 ns
      - -26.68 ns
-     - ROUND2_WNS
    * - Total negative slack
      - -251,079 ns
      - -293,991 ns
-     - ROUND2_TNS
    * - Failing endpoints (clk group)
      - 21,603
      - 22,478
-     - ROUND2_FEP
    * - Worst reset recovery slack
      - -0.42 ns
      - -1.27 ns
-     - ROUND2_REC
    * - Worst hold slack, fast corner, before clock tree
      - -0.35 ns
      - -0.21 ns
-     - ROUND2_HOLD
    * - Cells after repair, macros included
      - 314,027
      - 383,849
-     - ROUND2_CELLS
 
 The worst slack moved up by 11.6 ns in round 1, but the total got worse,
 because every unit's E1 registers still wait for the hold and the design
@@ -576,6 +593,26 @@ grew. Worst setup slack per unit after round 1:
    * - commit
      - 748
      - -9.64
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Round 2 path, unit synthesis with ``abc -D 15625``, no placement
+     - Before
+     - After
+   * - ``fe_redirect_f1`` to the program TCM macro address
+     - 4.05 ns
+     - 1.54 ns
+   * - D syllable to the R target (``sc_target_r``)
+     - 5.81 ns
+     - 3.61 ns
+   * - Load-store unit inputs to the E1 field parity flop
+     - 9.09 ns
+     - 6.96 ns
+
+These unit figures have no wires and inputs at time zero, so they only rank
+the changes.
 
 Store-buffer flag triplication on the netlist
 ---------------------------------------------

@@ -85,8 +85,9 @@ What is in the RTL and exercised by the tests today:
   beats, strobes, DECERR and SLVERR), and an APB register port with every
   register of `doc/interface.rst`.
 
-Timing at 64 MHz is not closed, and the upset campaign has not reached its
-10,000 runs. `doc/known_issues.rst` lists these and every failing test and
+Timing at 64 MHz is not closed, and the upset campaign misses its 99.5 %
+target by three runs whose log differed from the model, both causes since
+fixed. `doc/known_issues.rst` lists these and every failing test and
 weakness found.
 
 ## Running
@@ -146,7 +147,7 @@ with it. Targets are the specification's.
 | DMA throughput under the same traffic | at least 128 MB/s | 350.5 MB/s (`dma_wait`), per TCM and direction 349.5 to 443.3 MB/s (`ptdma_throughput`) | `make test` |
 | Taken-branch penalty at every target offset | 2 cycles | 2 cycles (`scalar_branch_penalty`) | `make test` |
 | Added cost of one correctable error | at most 12 cycles | 8 cycles on every kind of read, 9 under partial DMA writes to the program TCM (`replay_*`) | `make test` |
-| Upset campaign, 10,000 single-bit upsets | 99.5 % corrected and logged, the rest trapped | 594 proportional runs: 584 corrected, logged and identical, 10 overwritten before any read, none trapped, silent or hung. Not yet 10,000 runs, and not rerun on the final merge | `make campaign` |
+| Upset campaign, 10,000 single-bit upsets | 99.5 % corrected and logged, the rest trapped | 10,000 proportional runs on the design before the timing work: of the 359 upsets the program read, 356 corrected, logged and identical (99.16 %) and 3 with data right but a log that differed from the model, none trapped, silent or hung; 9,481 more found and rewritten by the closing scrubber pass, 160 overwritten before any read. Both causes of the 3 are fixed and their seeds pass as named tests, but the 10,000 runs were not repeated (`doc/test_plan.rst`) | `make campaign RUNS=10000` |
 | Lint, Verilator `-Wall` and slang | clean | clean | `make lint` |
 | Latches, loops, undriven or multiply driven nets | none | none | `make elab` |
 | One-line RTL mutants killed | every joined row, at most two waived | 30 rows are run (15 control, 15 data) and 2 waived. In the `make ci` run below, on the design before the timing work, 27 rows were killed by their named tests, 1 was proved equivalent with eqy and row 25 had not finished when this was written. Of rows 35 to 37, drawn in place of rows 03 to 05 whose lines changed with the timing work, two were killed and row 37 survives (`doc/test_plan.rst`, Mutants) | `make mutants` |
@@ -158,9 +159,9 @@ with it. Targets are the specification's.
 | Commit atomicity | proved | unbounded proof | `make formal` |
 | Replay progress: commit or trap within 18 cycles besides E1 holds, two replays at most | proved | unbounded proof, given the pipeline's 9-cycle return | `make formal` |
 | Murphi, bank-word protocol | no error within five minutes | 887,013 states, no error, under 10 s | `make model` |
-| Murphi, pipeline | no error within five minutes | 5,364,084 states, no error, about 110 s | `make model` |
-| Standard cells after synthesis (SRAM macros excluded) | none set | 266,380 cells, 4.24 mm2 | `make synth` |
-| Setup slack at the slow corner, 64 MHz, after global placement | not negative | -38.29 ns, TNS -251,079 ns | `make pnr-place-timing` |
+| Murphi, pipeline | no error within five minutes | 5,529,069 states, no error, about 194 s | `make model` |
+| Standard cells after synthesis (SRAM macros excluded) | none set | 326,620 cells, 4.92 mm2 | `make synth` |
+| Setup slack at the slow corner, 64 MHz, after global placement | not negative | -26.68 ns, TNS -293,991 ns after the first round of timing changes (was -38.29 ns). The second round was not placed (`doc/timing.rst`) | `make pnr-place-timing` |
 | Store-buffer flags on the SG13G2 netlist | three flops per bit, one upset masked | 84 flops, all six upsets masked | `make tmr-netlist` |
 
 `make ci` through `.ci/run` on a clean clone of the revision before the merge
