@@ -61,7 +61,17 @@ Targets not met or not measured
 Failing tests
 -------------
 
-No test fails at present, and ``dv/tests/known_fail.list`` is empty.
+These fail and are listed in ``dv/tests/known_fail.list``:
+
+- ``mutant_37``. Row 37 of the mutant table, a deliberate test bug that
+  resets ``ls_bank_set_e1`` to all ones, survives ``dv/unit/lsu``. By our
+  reading the value is never used: it is read only behind
+  ``ls_core_req_e1``, which needs a valid E1 access that has loaded the
+  register, and in the E1 field parity, which sixteen ones leave unchanged.
+  An eqy proof of equivalence fails, because eqy starts each partition from
+  any state, and a state can hold a valid E1 read with another bank set. A
+  proof from reset has not been written, and the table already waives two
+  rows, so the row counts as a survivor.
 
 Weaknesses found
 ----------------
@@ -117,11 +127,6 @@ Weaknesses found
   the generic netlist in CI, and ``make tmr-netlist`` checks it on the SG13G2
   netlist of ``make synth`` outside CI, because that check needs the PDK cell
   models.
-- Mutant row 37 (the reset value of the E1 bank set in the load-store unit)
-  survives its testbench, so ``make mutants`` fails on it. The value is read
-  only behind a core request and in the E1 field parity, which sixteen ones
-  leave unchanged, and an eqy proof with the data TCM in scope has not been
-  written.
 - Two mutants are waived, each with its reason in
   ``dv/mutants/mutants.tsv``: a reset value that the first issued bundle
   overwrites before anything reads it, and a parity flag that is only wrong

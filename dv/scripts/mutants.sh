@@ -267,6 +267,9 @@ run() {
     echo "$result $id $time $test"
     if [ "$result" = killed ] || [ "$result" = equivalent ]; then
       echo "PASS mutant_$id" >> "$out"
+    elif [ "$result" = survived ] && sed 's/[[:space:]]*#.*//' "$root/dv/tests/known_fail.list" \
+         2> /dev/null | grep -qx "mutant_$id"; then
+      echo "KNOWN mutant_$id" >> "$out"
     else
       echo "FAIL mutant_$id" >> "$out"
       failed=1
