@@ -35,18 +35,19 @@ Targets not met or not measured
   not been repeated on the fixed design.
 - The gate-level check that the synthesized netlist leaves reset with every
   control output known has not been run.
-- ``make ci`` has not been timed on a lightly loaded machine since the tests
-  and the coverage share one instrumented run. The README gives the step
-  times of a run on a clean clone at a load of 20 to 40 from other work, in
-  which the unit tests and the top-level build took about four times as long
-  as in the last run on an idle machine.
+- ``make ci`` takes longer than the half hour it aims at. On a clean clone
+  with light other load it passed in 1,952 s (32.5 min). The mutants took
+  1,078 s of that, and row 25 alone 739 s, because its unit testbench ran
+  to its watchdog. The row now runs a top-level load test first, which has
+  not been timed in a full run.
   The top-level testbench's test process is about 18 MB of generated C++,
   because Verilator inlines every task call of the tests, so its C++ is
   compiled without optimization and its one file is the longest part of
   every full build of that testbench.
-- No top-level test reaches one of the 500 cover-point bins: an error
-  counter saturating, which takes 2^32 events, because ERRCNT can only be
-  cleared from APB. For the same reason the saturating branch of the
+- No top-level test reaches seven of the 500 cover-point bins. One is an
+  error counter saturating, which takes 2^32 events, because ERRCNT can only
+  be cleared from APB. Six are E1 forward bins of the base and index, which
+  the R-stage address generation leaves unreached (``doc/test_plan.rst``). For the same reason the saturating branch of the
   error counters is a missed line.
 - The second entry of the repair sequencer is a missed line at top level.
   The sequencer takes one word per replay, and a TCM repair is granted within

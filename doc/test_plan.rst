@@ -1300,6 +1300,16 @@ Two kinds of meeting cannot happen in this design, so they have no bin:
 The bin of a saturated error counter stays, although no test reaches it.
 ERRCNT can only be cleared from APB, so it saturates only after 2^32 events.
 
+Since the base and index of a load or store are read in R, six bins of the
+E1 scalar forward cross (sources 0, 3 and 7 into consumers 2 and 3, the base
+and index ports) are no longer hit. By our reading, the stalls of an R
+consumer keep a producer of a base or index out of these three stage
+registers by the time its consumer reaches E1, but no proof checks this. In
+the
+``make ci`` run of this revision 493 of 500 bins were hit, the other miss
+being the saturated counter. The six bins stay in the covergroup until the
+cross is rewritten for the R consumers.
+
 Coverage
 --------
 

@@ -150,10 +150,10 @@ with it. Targets are the specification's.
 | Upset campaign, 10,000 single-bit upsets | 99.5 % corrected and logged, the rest trapped | 10,000 proportional runs on the design before the timing work: of the 359 upsets the program read, 356 corrected, logged and identical (99.16 %) and 3 with data right but a log that differed from the model, none trapped, silent or hung; 9,481 more found and rewritten by the closing scrubber pass, 160 overwritten before any read. Both causes of the 3 are fixed and their seeds pass as named tests, but the 10,000 runs were not repeated (`doc/test_plan.rst`) | `make campaign RUNS=10000` |
 | Lint, Verilator `-Wall` and slang | clean | clean | `make lint` |
 | Latches, loops, undriven or multiply driven nets | none | none | `make elab` |
-| One-line RTL mutants killed | every joined row, at most two waived | 30 rows are run (15 control, 15 data) and 2 waived. In the `make ci` run below, on the design before the timing work, 27 rows were killed by their named tests, 1 was proved equivalent with eqy and row 25 had not finished when this was written. Of rows 35 to 37, drawn in place of rows 03 to 05 whose lines changed with the timing work, two were killed and row 37 survives (`doc/test_plan.rst`, Mutants) | `make mutants` |
-| RTL lines hit under `rtl/`, top-level and unit tests | at least 90 % | 99.6 % of 1,847 | `make coverage` |
-| RTL branches hit under `rtl/` | at least 90 % | 95.7 % of 4,137 | `make coverage` |
-| Test-plan cover-point bins hit | every cover point reported | 460 of 505 | `make coverage` |
+| One-line RTL mutants killed | every joined row, at most two waived | 30 rows run (15 control, 15 data) and 2 waived: 28 killed by their named tests, 1 proved equivalent with eqy, and row 37 (a reset value of the E1 bank set) survives and is listed as a known failure (`doc/known_issues.rst`) | `make mutants` (in `make ci`) |
+| RTL lines hit under `rtl/`, top-level and unit tests | at least 90 % | 99.9 % of 1,927 | `make coverage` (in `make ci`) |
+| RTL branches hit under `rtl/` | at least 90 % | 97.5 % of 4,456 | `make coverage` (in `make ci`) |
+| Test-plan cover-point bins hit | every cover point reported | 493 of 500; the misses are a saturated error counter and six E1 forward bins of the base and index, which the R-stage address generation leaves unreached (`doc/test_plan.rst`) | `make coverage` (in `make ci`) |
 | Data TCM arbiter: one grant per bank, whole core and drain grants, held bank kept, DMA wait below 16 cycles | proved | unbounded proof without upsets (longest wait reached 3 cycles), bounded proof to depth 22 with repairs, injections and correctable reads | `make formal` |
 | Program TCM arbiter: the same for both line banks, and an overdue DMA beat served ahead of repair clients and injections | proved | unbounded proof without upsets (longest wait reached 2 cycles), bounded proof to depth 32 with replays, repairs, injections and correctable reads | `make formal` |
 | Commit atomicity | proved | unbounded proof | `make formal` |
@@ -164,13 +164,13 @@ with it. Targets are the specification's.
 | Setup slack at the slow corner, 64 MHz, after global placement | not negative | -26.68 ns, TNS -293,991 ns after the first round of timing changes (was -38.29 ns). The second round was not placed (`doc/timing.rst`) | `make pnr-place-timing` |
 | Store-buffer flags on the SG13G2 netlist | three flops per bit, one upset masked | 84 flops, all six upsets masked | `make tmr-netlist` |
 
-`make ci` through `.ci/run` on a clean clone of the revision before the merge
-of the timing work, at `JOBS=8` on this 8-core machine while other work kept
-it at a load of 20 to 40, took 10 s for Verilator lint, 2 s for slang, 22 s
-for elaboration, 762 s for the top-level testbench build, 784 s for the unit
-testbenches and 748 s for the proofs, the last three side by side, then 700 s
-for the instrumented top-level tests and 17 s for the coverage merge, which
-met both targets. The mutant step had run for 10 minutes, with one row left,
-when this revision was written. In the last run on an idle machine, before
-this change, the unit testbenches took 199 s and the proofs 105 s, so the
-whole run has not yet been timed against the half hour that CI aims at.
+`make ci` through `.ci/run` on a clean clone of the commit before the last
+two (which only reorder mutant row 25's tests and update the documents), at
+`JOBS=8` on this 8-core machine with light other load, passed in 1,952 s
+(32.5 min), with 319 checks passed and one listed known failure (mutant row
+37). The steps took 11 s for Verilator lint, 2 s for slang and 22 s for
+elaboration, 370 s for the top-level testbench build beside 369 s of unit
+testbenches and 346 s of proofs, 445 s for the instrumented top-level tests,
+25 s for the coverage merge and 1,078 s for the mutants, whose longest row
+(25, 739 s) ran its unit testbench to the watchdog. That is past the half
+hour that CI aims at (`doc/known_issues.rst`).
