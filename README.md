@@ -164,8 +164,8 @@ with it. Targets are the specification's.
 | Setup slack at the slow corner, 64 MHz, after global placement | not negative | -26.68 ns, TNS -293,991 ns after the first round of timing changes (was -38.29 ns). The second round was not placed (`doc/timing.rst`) | `make pnr-place-timing` |
 | Store-buffer flags on the SG13G2 netlist | three flops per bit, one upset masked | 84 flops, all six upsets masked | `make tmr-netlist` |
 
-`make ci` through `.ci/run` on a clean clone of the commit before the last
-two (which only reorder mutant row 25's tests and update the documents), at
+`make ci` through `.ci/run` on a clean clone of the commit before this one
+(which only reorders mutant row 25's tests and updates the documents), at
 `JOBS=8` on this 8-core machine with light other load, passed in 1,952 s
 (32.5 min), with 319 checks passed and one listed known failure (mutant row
 37). The steps took 11 s for Verilator lint, 2 s for slang and 22 s for
