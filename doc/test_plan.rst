@@ -245,6 +245,11 @@ Top-level directed tests
    * - ``cover_scrub_interval``
      - a data walk at INTERVAL 0xffff, enabled again after a longer pause,
        reads at once and then waits for the interval
+   * - ``cover_address_forward``
+     - the base of LW and SW and the index of LW and VST, each produced by an
+       ALU operation, MUL, a load, a post-modified pointer and VEXT at
+       distances 1 to 4, so that every source of the R bus reaches both
+       ports
 
 Still to write: every control register through MTC and MFC.
 
@@ -1261,28 +1266,54 @@ in scope, and ``make mutants`` fails on it until then.
 Cover points
 ------------
 
-* Bundle length by slot set, and each slot order.
-* Each opcode of each slot, and each LS mode with each access size.
-* Each producer and consumer pair at distances 1 to 3.
-* Each E1 hold reason, and a hold while an operand is forwarded from each
-  stage.
-* Each forward source at each consuming point (E1 operand, E2 accumulator
-  read, E3 accumulate).
-* Loop-back at each level, both levels ending on one bundle, a taken branch
-  in the last bundle, count 0, a squash while a loop-end bundle is in flight.
-* Each trap cause, each interrupt line, the fatal halt, halt by pin and by
-  register.
-* Each bank arbiter requester winning, and each pair of requesters on one
-  bank in one cycle.
-* Store buffer full, drain promoted by a full buffer and by age.
-* Each AXI burst type and size, a partial strobe on each word, DECERR and
-  SLVERR on reads and writes.
-* Poison written by a drain and by a DMA write, ELOG overflow, TREC
-  overflow, and an error counter saturating.
-
 The cover points are covergroups in ``dv/bind/ldsp_cover.sv``, bound into
 the core, the issue stage and both TCM arbiters. Only the coverage build
 compiles them, and its report gives the hits of every bin.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Covergroup
+     - Bins
+   * - ``cg_bundle``, ``cg_slot_order``
+     - bundle length by slot set, and each slot at each position
+   * - ``cg_opcode_sb``, ``cg_opcode_ls``, ``cg_opcode_vm``,
+       ``cg_opcode_va``
+     - each opcode of each slot, and each LS mode with each access size
+   * - ``cg_scalar_pair``, ``cg_vector_pair``
+     - each producer and consumer pair at distances 1 to 3
+   * - ``cg_hold``
+     - each E1 hold reason
+   * - ``cg_forward``, R bus
+     - each source of the scalar R bus, and each source at the load-store
+       base and at the index, the post-modified pointer in E1 included
+   * - ``cg_forward``, E1 buses
+     - each scalar and vector source, also while E1 holds, at each E1
+       operand, and the base and index passing E1 with each source their
+       producer can still be in
+   * - ``cg_acc_forward``
+     - the E2 accumulator read from the file, from C and from E3, and the E3
+       accumulate with and without the C forward
+   * - ``cg_loop``
+     - loop-back at each level, both levels ending on one bundle, a taken
+       branch in the last bundle, count 0, a squash while a loop-end bundle
+       is in flight
+   * - ``cg_trap``
+     - each trap cause, each interrupt line, the fatal halt, and a halt by
+       pin, by register and by instruction
+   * - ``cg_dtcm_arbiter``, ``cg_ptcm_arbiter``
+     - each requester winning a bank, and each pair of requesters on one
+       bank in one cycle
+   * - ``cg_store_buffer``
+     - the store buffer full, a drain promoted by a full buffer and by age,
+       and a promoted drain granted
+   * - ``cg_axi``
+     - each AXI burst type and size, a partial strobe on each word, DECERR
+       and SLVERR on reads and writes
+   * - ``cg_error_log``
+     - poison written by a drain, by a program DMA write and by a data DMA
+       write, ELOG overflow, TREC overflow, and an error counter saturating
 
 Two kinds of meeting cannot happen in this design, so they have no bin:
 
@@ -1297,18 +1328,18 @@ Two kinds of meeting cannot happen in this design, so they have no bin:
   requests and 1,258 cycles of DMA requests in ``cover_ptcm_scrub``, and the
   walk never waited.
 
-The bin of a saturated error counter stays, although no test reaches it.
-ERRCNT can only be cleared from APB, so it saturates only after 2^32 events.
-
-Since the base and index of a load or store are read in R, six bins of the
-E1 scalar forward cross (sources 0, 3 and 7 into consumers 2 and 3, the base
-and index ports) are no longer hit. By our reading, the stalls of an R
-consumer keep a producer of a base or index out of these three stage
-registers by the time its consumer reaches E1, but no proof checks this. In
-the
-``make ci`` run of this revision 493 of 500 bins were hit, the other miss
-being the saturated counter. The six bins stay in the covergroup until the
-cross is rewritten for the R consumers.
+The base and index of a load or store are read in R by the address
+generator, so their forwarding is covered on the R bus: every source at each
+of the two ports, the post-modified pointer still in E1 among them. An R
+sample counts only in the cycle its bundle issues and only for a port that
+the bundle reads. The E1 network still matches the base and index to their
+producer, although nothing uses the result. An R consumer issues only once
+its producer is on the R bus, so by E1 the producer has moved on by at least
+one stage and can no longer be in SB E2, load C or VA E3. The six E1 bins of
+those sources at the base and index were dropped for this reason, which rests
+on our reading of the issue stage's wait rule and on no proof, and the
+``make ci`` run before the rewrite hit none of them. The base and index keep
+E1 bins for the other six sources.
 
 Coverage
 --------

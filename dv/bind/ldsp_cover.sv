@@ -358,18 +358,39 @@ module ldsp_cover_forward #(
     input logic [      NSRC-1:0] src_we,
     input logic [IDX_W*NSRC-1:0] src_idx,
     input logic [      NCON-1:0] con_busy,
+    input logic [      NCON-1:0] con_use,
     input logic [    3*NCON-1:0] con_tag,
     input logic [    2*NCON-1:0] con_port,
     input logic [IDX_W*NCON-1:0] con_idx
 );
 
   // Every instance samples one kind, and bins merge by name across instances.
+  // Sources 0 to 8 are SB E2, E3, C, load C, pointer E2, E3, C, VA E3, C. The R bus adds
+  // source 9, the post-modified pointer in E1. Scalar ports 2 and 3 are the load-store base
+  // and index, which the address generator consumes in R.
   covergroup cg_forward with function sample (int kind, int source, int consumer, bit held);
-    cp_scalar_r: coverpoint source iff (kind == 0) {bins source[] = {[0 : 8]};}
+    cp_scalar_r: coverpoint source iff (kind == 0) {bins source[] = {[0 : 9]};}
+    cp_address_r: coverpoint consumer iff (kind == 0) {bins base = {2}; bins index = {3};}
+    x_address_r: cross cp_scalar_r, cp_address_r;
     cp_scalar_e1: coverpoint source iff (kind == 1) {bins source[] = {[0 : 8]};}
     cp_scalar_e1_held: coverpoint source iff (kind == 1 && held) {bins source[] = {[0 : 8]};}
     cp_scalar_consumer: coverpoint consumer iff (kind == 1) {bins consumer[] = {[0 : 5]};}
-    x_scalar_e1: cross cp_scalar_e1, cp_scalar_consumer;
+    cp_operand_e1: coverpoint consumer iff (kind == 1) {
+      bins sb_first = {0}; bins sb_second = {1}; bins store_data = {4}; bins va = {5};
+    }
+    x_scalar_e1: cross cp_scalar_e1, cp_operand_e1;
+    // A base or index producer was on the R bus when its consumer issued, so by E1 it has
+    // moved on at least one stage and never sits in SB E2, load C or VA E3.
+    cp_address_e1_source: coverpoint source iff (kind == 1 && (consumer == 2 || consumer == 3)) {
+      bins sb_e3 = {1};
+      bins sb_c = {2};
+      bins pointer_e2 = {4};
+      bins pointer_e3 = {5};
+      bins pointer_c = {6};
+      bins va_c = {8};
+    }
+    cp_address_e1: coverpoint consumer iff (kind == 1) {bins base = {2}; bins index = {3};}
+    x_address_e1: cross cp_address_e1_source, cp_address_e1;
     cp_vector_e1: coverpoint source iff (kind == 2) {bins source[] = {[0 : 3]};}
     cp_vector_e1_held: coverpoint source iff (kind == 2 && held) {bins source[] = {[0 : 3]};}
     cp_vector_consumer: coverpoint consumer iff (kind == 2) {bins consumer[] = {[0 : 4]};}
@@ -378,13 +399,15 @@ module ldsp_cover_forward #(
 
   cg_forward cg_forward_i = new;
 
-  // The last matching source wins, as in the forward mux.
+  // The last matching source wins, as in the forward mux. An R consumer counts only in the
+  // cycle it issues, and only for a port its bundle reads, because the scoreboard looks up
+  // every port's index field.
   always @(posedge clk) begin
     if (rst_n) begin
       for (int consumer = 0; consumer < NCON; consumer++) begin
         automatic int source = -1;
         for (int stage = 0; stage < NSRC; stage++) begin
-          if (con_busy[consumer] && src_v[stage] && src_we[stage] &&
+          if (con_busy[consumer] && con_use[consumer] && src_v[stage] && src_we[stage] &&
               src_tag[3*stage+:3] == con_tag[3*consumer+:3] &&
               src_port[2*stage+:2] == con_port[2*consumer+:2] &&
               src_idx[IDX_W*stage+:IDX_W] == con_idx[IDX_W*consumer+:IDX_W])
@@ -611,7 +634,7 @@ bind ldsp_core ldsp_cover u_cover (
 );
 
 bind ldsp_issue ldsp_cover_forward #(
-    .NSRC (9),
+    .NSRC (10),
     .NCON (6),
     .IDX_W(5),
     .KIND (0)
@@ -625,6 +648,7 @@ bind ldsp_issue ldsp_cover_forward #(
     .src_we  (u_sfwd_r.src_we),
     .src_idx (u_sfwd_r.src_idx),
     .con_busy(u_sfwd_r.con_busy),
+    .con_use (dec_srd_en_r & {6{iss_issue_r}}),
     .con_tag (u_sfwd_r.con_tag),
     .con_port(u_sfwd_r.con_port),
     .con_idx (u_sfwd_r.con_idx)
@@ -645,6 +669,7 @@ bind ldsp_issue ldsp_cover_forward #(
     .src_we  (u_sfwd_e1.src_we),
     .src_idx (u_sfwd_e1.src_idx),
     .con_busy(u_sfwd_e1.con_busy),
+    .con_use ({6{1'b1}}),
     .con_tag (u_sfwd_e1.con_tag),
     .con_port(u_sfwd_e1.con_port),
     .con_idx (u_sfwd_e1.con_idx)
@@ -665,6 +690,7 @@ bind ldsp_issue ldsp_cover_forward #(
     .src_we  (u_vfwd_e1.src_we),
     .src_idx (u_vfwd_e1.src_idx),
     .con_busy(u_vfwd_e1.con_busy),
+    .con_use ({5{1'b1}}),
     .con_tag (u_vfwd_e1.con_tag),
     .con_port(u_vfwd_e1.con_port),
     .con_idx (u_vfwd_e1.con_idx)

@@ -70,8 +70,8 @@ function automatic void asm_cover_producer(int kind, int rd, logic [31:0] value,
   endcase
 endfunction
 
-// Consumers, all in E1: 0 LW index, 1 SW index, 2 VLD index, 3 VST index, 4 LB base in indexed
-// mode, 5 SW data in indexed mode.
+// Consumers: 0 LW index, 1 SW index, 2 VLD index, 3 VST index, 4 LB base in indexed mode,
+// all read in R, and 5 SW data in indexed mode, read in E1.
 task automatic test_cover_index_forward();
   int slot_addr = DATA_AREA + 'h800;
   asm_prologue();
@@ -96,6 +96,36 @@ task automatic test_cover_index_forward();
       default: void'(asm_b1(asm_sw_x(rd, 8, 19)));
     endcase
     if (consumer == 5) void'(asm_b1(asm_addi(19, 19, 4)));
+  end
+  asm_end();
+  run_program(60000);
+endtask
+
+// ADDRESS OPERAND FORWARDING
+// Producer kinds are those of the hazard test: 0 SB ALU, 1 MUL, 2 load, 3 post-modified
+// pointer, 4 VEXT. Over distances 1 to 4 they reach the base or index in R from every source
+// of the R bus, the pointer still in E1 at distance 1 included.
+task automatic test_cover_address_forward();
+  int slot_addr = DATA_AREA + 'hc00;
+  asm_prologue();
+  void'(asm_b1(asm_mtc(LDSP_CR_AM0, 0)));
+  void'(asm_b1(asm_movi(21, 'h5a5a)));
+  /* verilator unroll_disable */
+  for (int consumer = 0; consumer < 4; consumer++)
+  for (int kind = 0; kind < 5; kind++)
+  for (int distance = 1; distance <= 4; distance++) begin
+    int rd = 10 + distance;
+    logic [31:0] value = 'h100 + 'h20 * ((5 * consumer + kind + 3 * distance) % 16);
+    asm_producer(kind, rd, value, slot_addr);
+    slot_addr += 4;
+    asm_filler(distance - 1);
+    case (consumer)
+      0: void'(asm_b1(asm_lw(20, rd, 4)));
+      1: void'(asm_b1(asm_sw(21, rd, 8)));
+      2: void'(asm_b1(asm_lw_x(20, 8, rd)));
+      default: void'(asm_b1(asm_vst_x(3, 8, rd)));
+    endcase
+    void'(asm_b1(asm_add(22, 22, 20)));
   end
   asm_end();
   run_program(60000);
@@ -380,6 +410,7 @@ task automatic cover_test(input string name, output bit known);
   case (name)
     "cover_irq_lines": test_cover_irq_lines();
     "cover_index_forward": test_cover_index_forward();
+    "cover_address_forward": test_cover_address_forward();
     "cover_ptcm_inject": test_cover_ptcm_inject();
     "cover_ptcm_scrub": test_cover_ptcm_scrub();
     "cover_ptcm_redirect_wait": test_cover_ptcm_redirect_wait();
