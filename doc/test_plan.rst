@@ -250,6 +250,10 @@ Top-level directed tests
        ALU operation, MUL, a load, a post-modified pointer and VEXT at
        distances 1 to 4, so that every source of the R bus reaches both
        ports
+   * - ``cover_errcnt_saturate``
+     - the SRF error counter set three events short of 0xFFFFFFFF, then five
+       replays. The counter must hold 0xFFFFFFFF in the model and over APB,
+       and read 0 after a write
 
 Still to write: every control register through MTC and MFC.
 
@@ -1340,6 +1344,12 @@ those sources at the base and index were dropped for this reason, which rests
 on our reading of the issue stage's wait rule and on no proof, and the
 ``make ci`` run before the rewrite hit none of them. The base and index keep
 E1 bins for the other six sources.
+
+An error counter starts from 0 at reset and saturates only after 2^32
+events, so ``cover_errcnt_saturate`` writes 0xFFFFFFFD into the SRF
+counter's flops, in the way the upset tasks write flop bits (the counters
+have no check bits), and gives the model the same count. Five correctable SRF
+reads then replay through the normal path.
 
 Coverage
 --------

@@ -131,6 +131,48 @@ task automatic test_cover_address_forward();
   run_program(60000);
 endtask
 
+// SATURATING ERROR COUNTER
+// The SRF counter is set three events short of its limit in its flops, as an upset would set
+// them, and the model is given the same count. Five replays of correctable registers then
+// take it to 0xffffffff, where the last three must leave it.
+localparam logic [31:0] COVER_COUNT_START = 32'hffff_fffd;
+
+task automatic test_cover_errcnt_saturate();
+  logic [31:0] count;
+  asm_prologue();
+  /* verilator unroll_disable */
+  for (int k = 0; k < 5; k++) begin
+    void'(asm_b1(asm_add(15 + k, 10 + k, 0)));
+    asm_filler(2);
+  end
+  asm_end();
+  reset_core();
+  load_program();
+  load_data();
+  /* verilator unroll_disable */
+  for (int k = 0; k < 5; k++) upset_srf(10 + k, 39'h1 << (7 * k + 2));
+  @(posedge clk);
+  #1;
+  u_core.u_errctl.g_errcnt[LDSP_ARR_SRF].count_q = COVER_COUNT_START;
+  iss_errcnt[LDSP_ARR_SRF] = COVER_COUNT_START;
+  clear_trace();
+  iss_check_on = 1;
+  start_core();
+  wait_until_halted(5000);
+  settle();
+  compare_state();
+  check(iss_traps == 0, $sformatf("%0d traps, expected none", iss_traps));
+  check(iss_replays == 5, $sformatf("%0d replays, expected 5", iss_replays));
+  check(iss_errcnt[LDSP_ARR_SRF] == 32'hffff_ffff,
+        $sformatf("model ERRCNT SRF %08h, expected ffffffff", iss_errcnt[LDSP_ARR_SRF]));
+  expect_error_records();
+
+  // a write of any value clears the saturated counter
+  apb_write(LDSP_APB_ERRCNT0 + 12'(4 * LDSP_ARR_SRF), 32'h0000_0001);
+  read_errcnt(LDSP_ARR_SRF, count);
+  check(count == 32'h0, $sformatf("ERRCNT SRF %08h after its clear", count));
+endtask
+
 // PROGRAM TCM MEETINGS
 // Four-slot bundles consume a line per cycle and the branch at the end redirects fetch in
 // every pass, so sequential and redirect fetches keep both line banks busy. The body holds
@@ -411,6 +453,7 @@ task automatic cover_test(input string name, output bit known);
     "cover_irq_lines": test_cover_irq_lines();
     "cover_index_forward": test_cover_index_forward();
     "cover_address_forward": test_cover_address_forward();
+    "cover_errcnt_saturate": test_cover_errcnt_saturate();
     "cover_ptcm_inject": test_cover_ptcm_inject();
     "cover_ptcm_scrub": test_cover_ptcm_scrub();
     "cover_ptcm_redirect_wait": test_cover_ptcm_redirect_wait();
