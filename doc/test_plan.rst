@@ -254,6 +254,11 @@ Top-level directed tests
      - the SRF error counter set three events short of 0xFFFFFFFF, then five
        replays. The counter must hold 0xFFFFFFFF in the model and over APB,
        and read 0 after a write
+   * - ``cover_dma_write_events``
+     - eight partial DMA writes onto poisoned data words in one burst, then
+       eight more beside a read burst of correctable words, so that the
+       write event FIFO of the AXI port wraps. ERRCNT counts every beat, and
+       every written word keeps its poison
 
 Still to write: every control register through MTC and MFC.
 

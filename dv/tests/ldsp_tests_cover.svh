@@ -173,6 +173,69 @@ task automatic test_cover_errcnt_saturate();
   check(count == 32'h0, $sformatf("ERRCNT SRF %08h after its clear", count));
 endtask
 
+// WRITE EVENTS OF THE AXI PORT
+// A partial DMA write onto a poisoned data word logs an uncorrectable event, which waits in
+// the port's write event FIFO. Eight such beats in one burst, then eight more beside a read
+// burst whose corrected words take the event slot first, move both FIFO pointers round
+// several times. The log counts one event per beat.
+localparam int COVER_POISON_WRITES = DMA_DTCM_FREE + 'h400;  // low word of each beat poisoned
+localparam int COVER_POISON_READS = DMA_DTCM_FREE + 'h600;  // low word of each beat one flip
+
+task automatic cover_poison_check(int first, string what);
+  logic [31:0] merged;
+  read_data();
+  /* verilator unroll_disable */
+  for (int beat = 0; beat < 8; beat++) begin
+    int word = first + 2 * beat;
+    merged = {iss_dmem[4*word+3], iss_dmem[4*word+2], iss_dmem[4*word+1], iss_dmem[4*word]};
+    check(dtcm_seen[word] === {secded_check(32, {32'h0, merged})[6:0] ^ 7'h64, merged},
+          $sformatf("%s: word %04h is %010h after its partial write, expected data %08h",
+                    what, 4 * word, dtcm_seen[word], merged));
+  end
+endtask
+
+task automatic cover_poison_burst(logic [31:0] addr, bit with_reads);
+  axi_burst burst = axi_new(1'b1, addr, 8, 3, AXI_INCR);
+  /* verilator unroll_disable */
+  for (int beat = 0; beat < 8; beat++) begin
+    upset_dtcm(addr / 4 + 2 * beat, {7'h64, 32'h0});
+    if (with_reads) upset_dtcm(COVER_POISON_READS / 4 + 2 * beat, 39'h1 << (3 * beat + 1));
+  end
+  /* verilator unroll_disable */
+  foreach (burst.lanes[n]) begin
+    burst.data.push_back({$urandom, $urandom});
+    burst.strb.push_back(8'h05);
+  end
+  axi_queue_write(burst);
+  if (with_reads) void'(axi_read(COVER_POISON_READS, 8, 3, AXI_INCR));
+  axi_wait_idle();
+  settle();
+endtask
+
+task automatic test_cover_dma_write_events();
+  logic [31:0] count;
+  dma_setup();
+  cover_poison_burst(COVER_POISON_WRITES, 1'b0);
+  expect_log(LDSP_ARR_DTCM, 1, 8'h64, COVER_POISON_WRITES + 8 * 7, "eighth poisoned write");
+  read_errcnt(LDSP_ARR_DTCM, count);
+  check(count == 8, $sformatf("ERRCNT DTCM %0d after eight poisoned writes", count));
+  cover_poison_check(COVER_POISON_WRITES / 4, "alone");
+
+  cover_poison_burst(COVER_POISON_WRITES + 'h80, 1'b1);
+  read_errcnt(LDSP_ARR_DTCM, count);
+  check(count == 24, $sformatf("ERRCNT DTCM %0d after 16 poisoned writes and 8 corrected reads",
+                               count));
+  check(err_irq === 1'b1, "err_irq_o clear after poisoned writes");
+  cover_poison_check((COVER_POISON_WRITES + 'h80) / 4, "beside reads");
+  /* verilator unroll_disable */
+  for (int beat = 0; beat < 8; beat++) begin
+    int word = COVER_POISON_READS / 4 + 2 * beat;
+    check(dtcm_seen[word] === dtcm_clean(word),
+          $sformatf("data word %04h not rewritten after its DMA read", 4 * word));
+  end
+  dma_finish();
+endtask
+
 // PROGRAM TCM MEETINGS
 // Four-slot bundles consume a line per cycle and the branch at the end redirects fetch in
 // every pass, so sequential and redirect fetches keep both line banks busy. The body holds
@@ -454,6 +517,7 @@ task automatic cover_test(input string name, output bit known);
     "cover_index_forward": test_cover_index_forward();
     "cover_address_forward": test_cover_address_forward();
     "cover_errcnt_saturate": test_cover_errcnt_saturate();
+    "cover_dma_write_events": test_cover_dma_write_events();
     "cover_ptcm_inject": test_cover_ptcm_inject();
     "cover_ptcm_scrub": test_cover_ptcm_scrub();
     "cover_ptcm_redirect_wait": test_cover_ptcm_redirect_wait();
