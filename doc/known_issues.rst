@@ -44,17 +44,19 @@ Targets not met or not measured
   because Verilator inlines every task call of the tests, so its C++ is
   compiled without optimization and its one file is the longest part of
   every full build of that testbench.
-- No top-level test reaches seven of the 500 cover-point bins. One is an
-  error counter saturating, which takes 2^32 events, because ERRCNT can only
-  be cleared from APB. Six are E1 forward bins of the base and index, which
-  the R-stage address generation leaves unreached (``doc/test_plan.rst``). For the same reason the saturating branch of the
-  error counters is a missed line.
-- The second entry of the repair sequencer is a missed line at top level.
-  The sequencer takes one word per replay, and a TCM repair is granted within
-  three cycles, so a second word never waits there (``dv/unit/ctrl`` drives
-  it with long grant delays).
-- One instance of the common FIFO takes a single entry in the whole
-  top-level suite, so its pointers never wrap there.
+- The cover-point figure of ``make ci`` has not been measured since the
+  forward covergroup was rewritten for the base and index consumed in R. The
+  covergroups now hold 529 bins. Run alone, ``cover_address_forward`` hits
+  every new bin of the R bus and of the base and index passing E1, and
+  ``cover_errcnt_saturate`` hits the saturated error counter and the
+  saturating line of the error counters.
+- The second entry of the repair sequencer is a missed line at top level, and
+  no top-level test can reach it. Replays are at least eight cycles apart,
+  because the replayed bundle is the next to commit, eight cycles after its
+  replay (``ctrl_replay_srf`` checks this). The repair of the head is granted
+  within three cycles, because only a held bank, or on the program TCM the
+  replay's own fetch, ranks above it. A second word therefore never waits
+  there (``dv/unit/ctrl`` drives it with long grant delays).
 - The MAC unit testbench is not rebuilt for ``make coverage``, because its
   instrumented build takes longer than CI allows. The top-level tests reach
   99 to 100 % of the MAC files' lines and branches.
