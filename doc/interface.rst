@@ -751,7 +751,8 @@ one. A code word is ``{check, data}``, so for a 39-bit word the mask bits 38:32
      - unit * 8 + stage, with unit 0 the bundle and PC copy, 1 SB, 2 LS,
        3 VM, 4 VA, and stage 0 R (unit 0 only), 1 E1, 2 E2, 3 E3, 4 C.
        Any set mask bit flips the register's parity bit once.
-     - in the next cycle in which that register holds a bundle
+     - in the next cycle in which that register holds a bundle, for SB and
+       LS a bundle with an operation in that slot
    * - SRF
      - register index
      - in the next cycle
@@ -784,12 +785,14 @@ changes nothing. The injection writes only the raw code word, so no read
 bypasses its check.
 
 A TCM byte address that is not aligned to its word is outside the array. A
-PIPE injection flips the register as it stands in the cycle in which it
-fires, as an upset at the clock edge that starts that cycle would, so the
-flip travels with the bundle that the stage holds. A PIPE injection with no
-mask bit set fires and flips nothing. A write to INJ_ARM in the cycle in which
-an injection fires does not stop it, and the written value then decides
-whether a new injection is armed. A TCM injection that is waiting for its
-bank takes a write of the injection registers from the next cycle, and a
+PIPE injection flips the register as it stands in the cycle in which it fires,
+as an upset at the clock edge that starts that cycle would, so the flip
+travels with the bundle that the stage holds. The SB and LS registers are
+checked only under an operation of their slot, so an injection there waits
+past bundles without one, and INJ_ARM reads 1 until it fires. A PIPE injection
+with no mask bit set fires and flips nothing. A write to INJ_ARM in the cycle
+in which an injection fires does not stop it, and the written value then
+decides whether a new injection is armed. A TCM injection that is waiting for
+its bank takes a write of the injection registers from the next cycle, and a
 write of 0 to INJ_ARM withdraws it.
 

@@ -82,11 +82,11 @@ Weaknesses found
   replays twice, which the replay limit still allows.
 - ``cm_replay`` reaches the program TCM address and enables in its own cycle.
   That path is part of the failing timing above.
-- A PIPE injection into an SB or LS slot register fires as soon as its stage
-  holds a bundle, also when that bundle has no operation in the slot. The
-  parity checks of those two slots are qualified by the slot's own valid
-  bit, so such a flip reaches no check, changes nothing and logs nothing.
-  ``upset_parity`` behaves the same way.
+- The testbench's ``upset_parity`` flips an SB or LS parity register as soon
+  as its stage holds a bundle, also when that bundle has no operation in the
+  slot. The checks of those two slots are qualified by the slot's own valid
+  bit, so such a flip reaches no check and logs nothing. A PIPE injection
+  waits for an operation in the slot.
 - The upset campaign never flips a data bit of a parity-covered register. It
   inverts the parity bit, which a check sees the same way, but a missing
   check then shows as an overwritten upset rather than a silent one. The

@@ -13,6 +13,14 @@ module ldsp_inject_sva (
     input logic        iss_v_e2,
     input logic        iss_v_e3,
     input logic        iss_v_c,
+    input logic        sc_slot_v_e1,
+    input logic        sc_slot_v_e2,
+    input logic        sc_slot_v_e3,
+    input logic        sc_slot_v_c,
+    input logic        ls_slot_v_e1,
+    input logic        ls_slot_v_e2,
+    input logic        ls_slot_v_e3,
+    input logic        ls_slot_v_c,
     input logic        ij_armed,
     input logic [ 3:0] ij_array,
     input logic [15:0] ij_index,
@@ -84,6 +92,27 @@ module ldsp_inject_sva (
     ij_par_fire |-> (ij_index[2:0] == 3'd0 ? dec_v_r : ij_index[2:0] == 3'd1 ? iss_v_e1 :
                      ij_index[2:0] == 3'd2 ? iss_v_e2 : ij_index[2:0] == 3'd3 ? iss_v_e3 : iss_v_c));
 
+  // An SB or LS parity register is flipped only under an operation of its
+  // slot, and then at once.
+  wire [2:0] par_unit = ij_index[5:3];
+  wire [2:0] par_stage = ij_index[2:0];
+  wire slot_target = ij_index[15:6] == 10'd0 && par_unit inside {3'd1, 3'd2} &&
+                     par_stage inside {[3'd1 : 3'd4]};
+  wire sc_op = par_stage == 3'd1 ? sc_slot_v_e1 : par_stage == 3'd2 ? sc_slot_v_e2 :
+               par_stage == 3'd3 ? sc_slot_v_e3 : sc_slot_v_c;
+  wire ls_op = par_stage == 3'd1 ? ls_slot_v_e1 : par_stage == 3'd2 ? ls_slot_v_e2 :
+               par_stage == 3'd3 ? ls_slot_v_e3 : ls_slot_v_c;
+  wire slot_op = par_unit == 3'd1 ? sc_op : ls_op;
+
+  a_parity_slot_holds_op :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ij_par_fire && slot_target |-> slot_op);
+
+  a_parity_slot_fires :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ij_armed && ij_array == 4'd3 && slot_target && slot_op && (ij_index[2:0] == 3'd1 ? iss_v_e1 :
+    ij_index[2:0] == 3'd2 ? iss_v_e2 : ij_index[2:0] == 3'd3 ? iss_v_e3 : iss_v_c) |-> ij_done);
+
   // TCM REQUESTS
   a_dt_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -119,6 +148,14 @@ bind ldsp_inject ldsp_inject_sva u_inject_sva (
     .iss_v_e2        (iss_v_e2),
     .iss_v_e3        (iss_v_e3),
     .iss_v_c         (iss_v_c),
+    .sc_slot_v_e1    (sc_slot_v_e1),
+    .sc_slot_v_e2    (sc_slot_v_e2),
+    .sc_slot_v_e3    (sc_slot_v_e3),
+    .sc_slot_v_c     (sc_slot_v_c),
+    .ls_slot_v_e1    (ls_slot_v_e1),
+    .ls_slot_v_e2    (ls_slot_v_e2),
+    .ls_slot_v_e3    (ls_slot_v_e3),
+    .ls_slot_v_c     (ls_slot_v_c),
     .ij_armed        (ij_armed),
     .ij_array        (ij_array),
     .ij_index        (ij_index),

@@ -18,6 +18,16 @@ module ldsp_inject (
     input iss_v_e3,
     input iss_v_c,
 
+    // SLOTS HOLDING AN OPERATION
+    input sc_slot_v_e1,
+    input sc_slot_v_e2,
+    input sc_slot_v_e3,
+    input sc_slot_v_c,
+    input ls_slot_v_e1,
+    input ls_slot_v_e2,
+    input ls_slot_v_e3,
+    input ls_slot_v_c,
+
     // REGISTERS, also the injection that fires
     output        ij_armed,
     output [ 3:0] ij_array,
@@ -112,16 +122,43 @@ module ldsp_inject (
 
   // PARITY TARGET STAGE
   reg  stage_v;
+  reg  sc_v;
+  reg  ls_v;
 
   always @(*) begin
     case (par_stage)
-      LDSP_PAR_STAGE_R: stage_v = dec_v_r;
-      LDSP_PAR_STAGE_E1: stage_v = iss_v_e1;
-      LDSP_PAR_STAGE_E2: stage_v = iss_v_e2;
-      LDSP_PAR_STAGE_E3: stage_v = iss_v_e3;
-      default: stage_v = iss_v_c;
+      LDSP_PAR_STAGE_R: begin
+        stage_v = dec_v_r;
+        sc_v    = 1'b0;
+        ls_v    = 1'b0;
+      end
+      LDSP_PAR_STAGE_E1: begin
+        stage_v = iss_v_e1;
+        sc_v    = sc_slot_v_e1;
+        ls_v    = ls_slot_v_e1;
+      end
+      LDSP_PAR_STAGE_E2: begin
+        stage_v = iss_v_e2;
+        sc_v    = sc_slot_v_e2;
+        ls_v    = ls_slot_v_e2;
+      end
+      LDSP_PAR_STAGE_E3: begin
+        stage_v = iss_v_e3;
+        sc_v    = sc_slot_v_e3;
+        ls_v    = ls_slot_v_e3;
+      end
+      default: begin
+        stage_v = iss_v_c;
+        sc_v    = sc_slot_v_c;
+        ls_v    = ls_slot_v_c;
+      end
     endcase
   end
+
+  // The SB and LS parity checks are qualified by the slot's own valid bit, so
+  // a flip of those registers waits for a bundle with an operation there.
+  wire target_v = stage_v && (par_unit == LDSP_PAR_UNIT_SB ? sc_v :
+                              par_unit == LDSP_PAR_UNIT_LS ? ls_v : 1'b1);
 
   // FIRING
   // A word outside its array, or an array code with no target, fires at once
@@ -129,7 +166,7 @@ module ldsp_inject (
   wire is_pipe = (array_q == LDSP_ARR_PIPE);
   wire is_dtcm = (array_q == LDSP_ARR_DTCM);
   wire is_ptcm = (array_q == LDSP_ARR_PTCM);
-  wire pipe_fire = live && is_pipe && stage_v;
+  wire pipe_fire = live && is_pipe && target_v;
   wire flop_fire = live && !is_pipe && !is_dtcm && !is_ptcm;
   wire tcm_fire = (ij_dt_req && dt_ij_gnt) || (ij_pt_req && pt_ij_gnt);
 

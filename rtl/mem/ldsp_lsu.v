@@ -57,6 +57,12 @@ module ldsp_lsu (
     output [ 6:0] ls_derr_syn_c,
     output        ls_par_err_c,
 
+    // SLOT OCCUPANCY
+    output ls_slot_v_e1,
+    output ls_slot_v_e2,
+    output ls_slot_v_e3,
+    output ls_slot_v_c,
+
     // STORE TRACE
     output         ls_st_v_c,
     output [ 15:0] ls_st_addr_c,
@@ -711,5 +717,11 @@ module ldsp_lsu (
   wire par_bad_now_c = ls_v_c && control_par_c != (ls_c_par_q ^ par_flip_c);
 
   assign ls_par_err_c = ls_par_bad_c || par_bad_now_c;
+
+  // SLOT OCCUPANCY
+  assign ls_slot_v_e1 = ls_v_e1;
+  assign ls_slot_v_e2 = ls_v_e2;
+  assign ls_slot_v_e3 = ls_v_e3;
+  assign ls_slot_v_c  = ls_v_c;
 
 endmodule

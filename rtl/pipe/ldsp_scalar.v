@@ -67,6 +67,12 @@ module ldsp_scalar (
     output wire [14:0] sc_target_c,
     output wire        sc_par_err_c,
 
+    // SLOT OCCUPANCY
+    output wire sc_slot_v_e1,
+    output wire sc_slot_v_e2,
+    output wire sc_slot_v_e3,
+    output wire sc_slot_v_c,
+
     // PARITY INJECTION
     input wire       ij_par_fire,
     input wire [5:0] ij_index      // unit and stage
@@ -370,5 +376,11 @@ module ldsp_scalar (
   assign sc_taken_c    = v_c && ctl_c[TakenBit];
   assign sc_target_c   = ctl_c[TargetLo+:PcW];
   assign sc_par_err_c  = v_c && (^{ctl_c, sc_c_par_q ^ par_flip_c});
+
+  // SLOT OCCUPANCY
+  assign sc_slot_v_e1  = v_e1;
+  assign sc_slot_v_e2  = v_e2;
+  assign sc_slot_v_e3  = v_e3;
+  assign sc_slot_v_c   = v_c;
 
 endmodule

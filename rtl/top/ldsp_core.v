@@ -228,6 +228,10 @@ module ldsp_core #(
   wire          sc_taken_c;
   wire [  14:0] sc_target_c;
   wire          sc_par_err_c;
+  wire          sc_slot_v_e1;
+  wire          sc_slot_v_e2;
+  wire          sc_slot_v_e3;
+  wire          sc_slot_v_c;
 
   // VECTOR SLOTS
   wire          vm_vrd_we_c;
@@ -282,6 +286,10 @@ module ldsp_core #(
   wire [  15:0] ls_derr_addr_c;
   wire [   6:0] ls_derr_syn_c;
   wire          ls_par_err_c;
+  wire          ls_slot_v_e1;
+  wire          ls_slot_v_e2;
+  wire          ls_slot_v_e3;
+  wire          ls_slot_v_c;
   wire          ls_st_v_c;
   wire [  15:0] ls_st_addr_c;
   wire [ 255:0] ls_st_data_c;
@@ -930,6 +938,10 @@ module ldsp_core #(
       .sc_taken_c      (sc_taken_c),
       .sc_target_c     (sc_target_c),
       .sc_par_err_c    (sc_par_err_c),
+      .sc_slot_v_e1    (sc_slot_v_e1),
+      .sc_slot_v_e2    (sc_slot_v_e2),
+      .sc_slot_v_e3    (sc_slot_v_e3),
+      .sc_slot_v_c     (sc_slot_v_c),
       .ij_par_fire     (ij_par_fire),
       .ij_index        (ij_index[5:0])
   );
@@ -1038,6 +1050,10 @@ module ldsp_core #(
       .ls_derr_addr_c (ls_derr_addr_c),
       .ls_derr_syn_c  (ls_derr_syn_c),
       .ls_par_err_c   (ls_par_err_c),
+      .ls_slot_v_e1   (ls_slot_v_e1),
+      .ls_slot_v_e2   (ls_slot_v_e2),
+      .ls_slot_v_e3   (ls_slot_v_e3),
+      .ls_slot_v_c    (ls_slot_v_c),
       .ls_st_v_c      (ls_st_v_c),
       .ls_st_addr_c   (ls_st_addr_c),
       .ls_st_data_c   (ls_st_data_c),
@@ -1537,6 +1553,14 @@ module ldsp_core #(
       .iss_v_e2        (iss_v_e2),
       .iss_v_e3        (iss_v_e3),
       .iss_v_c         (iss_v_c),
+      .sc_slot_v_e1    (sc_slot_v_e1),
+      .sc_slot_v_e2    (sc_slot_v_e2),
+      .sc_slot_v_e3    (sc_slot_v_e3),
+      .sc_slot_v_c     (sc_slot_v_c),
+      .ls_slot_v_e1    (ls_slot_v_e1),
+      .ls_slot_v_e2    (ls_slot_v_e2),
+      .ls_slot_v_e3    (ls_slot_v_e3),
+      .ls_slot_v_c     (ls_slot_v_c),
       .ij_armed        (ij_armed),
       .ij_array        (ij_array),
       .ij_index        (ij_index),

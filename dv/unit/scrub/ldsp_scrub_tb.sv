@@ -56,6 +56,7 @@ module ldsp_scrub_tb;
   logic [31:0] scr_ev_addr;
   logic [15:0] scr_ev_syn;
   logic dec_v_r = 1'b0, iss_v_e1 = 1'b0, iss_v_e2 = 1'b0, iss_v_e3 = 1'b0, iss_v_c = 1'b0;
+  logic [3:0] sc_slot_v = 4'd0, ls_slot_v = 4'd0;  // E1 to C
   logic ij_armed, ij_done;
   logic [ 3:0] ij_array;
   logic [15:0] ij_index;
@@ -167,6 +168,14 @@ module ldsp_scrub_tb;
       .iss_v_e2        (iss_v_e2),
       .iss_v_e3        (iss_v_e3),
       .iss_v_c         (iss_v_c),
+      .sc_slot_v_e1    (sc_slot_v[0]),
+      .sc_slot_v_e2    (sc_slot_v[1]),
+      .sc_slot_v_e3    (sc_slot_v[2]),
+      .sc_slot_v_c     (sc_slot_v[3]),
+      .ls_slot_v_e1    (ls_slot_v[0]),
+      .ls_slot_v_e2    (ls_slot_v[1]),
+      .ls_slot_v_e3    (ls_slot_v[2]),
+      .ls_slot_v_c     (ls_slot_v[3]),
       .ij_armed        (ij_armed),
       .ij_array        (ij_array),
       .ij_index        (ij_index),
@@ -319,14 +328,20 @@ module ldsp_scrub_tb;
     endcase
   endfunction
 
-  function automatic bit stage_valid(int stage);
+  // An SB or LS target also needs an operation in its slot.
+  function automatic bit stage_valid(int index);
+    int stage = index % 8;
+    bit valid;
     case (stage)
-      0: return dec_v_r;
-      1: return iss_v_e1;
-      2: return iss_v_e2;
-      3: return iss_v_e3;
-      default: return iss_v_c;
+      0: valid = dec_v_r;
+      1: valid = iss_v_e1;
+      2: valid = iss_v_e2;
+      3: valid = iss_v_e3;
+      default: valid = iss_v_c;
     endcase
+    if (index / 8 == 1) valid &= sc_slot_v[stage-1];
+    if (index / 8 == 2) valid &= ls_slot_v[stage-1];
+    return valid;
   endfunction
 
   function automatic logic [31:0] read_model(logic [11:0] addr);
@@ -443,7 +458,7 @@ module ldsp_scrub_tb;
 
       // INJECTION
       case (array_m)
-        PIPE: want_fire = armed_m && (!in || stage_valid(index_m % 8));
+        PIPE: want_fire = armed_m && (!in || stage_valid(index_m));
         DTCM: want_fire = armed_m && (!in || dt_ij_gnt);
         PTCM: want_fire = armed_m && (!in || pt_ij_gnt);
         default: want_fire = armed_m;
@@ -578,6 +593,8 @@ module ldsp_scrub_tb;
     iss_v_e2 = $urandom_range(99) < stage_pct;
     iss_v_e3 = $urandom_range(99) < stage_pct;
     iss_v_c  = $urandom_range(99) < stage_pct;
+    foreach (sc_slot_v[k]) sc_slot_v[k] = $urandom_range(99) < stage_pct;
+    foreach (ls_slot_v[k]) ls_slot_v[k] = $urandom_range(99) < stage_pct;
   end
 
   // DIRECTED CHECKS
