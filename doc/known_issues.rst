@@ -100,9 +100,6 @@ Weaknesses found
 - Of the 30 campaign upsets in the store buffer, 28 found an empty entry or
   an unused data word. The campaign barely exercises the correction of a
   drained entry.
-- The reference model clears the upset of every lane of an accumulator that
-  a bundle writes, also for the R and I operations, which keep half of the
-  lanes.
 - A reset edge inside the setup window of an SRAM macro, in the cycle in which
   a read-modify-write writes, can leave that word undefined. Outside that
   window the write is abandoned and the word keeps its old value, as the

@@ -715,6 +715,13 @@ package ldsp_iss_pkg;
     return opc != LDSP_VM_NOP && opc != LDSP_VM_VMUL && opc != LDSP_VM_ACLR;
   endfunction
 
+  // The R operations write the even lanes and the I operations the odd lanes.
+  function automatic bit vm_writes_lane(logic [5:0] opc, int lane);
+    if (opc >= LDSP_VM_CMULR && opc <= LDSP_VM_CMSUR) return lane % 2 == 0;
+    if (opc >= LDSP_VM_CMULI && opc <= LDSP_VM_CMSUI) return lane % 2 == 1;
+    return 1;
+  endfunction
+
   function automatic bit vm_reads_vectors(logic [5:0] opc);
     return opc >= LDSP_VM_VMUL && opc <= LDSP_VM_CMSUI;
   endfunction
@@ -1278,7 +1285,8 @@ package ldsp_iss_pkg;
     if (r.awe) begin
       iss_acc[r.aidx] = r.adata;
       /* verilator unroll_disable */
-      for (int l = 0; l < LDSP_LANES; l++) iss_acc_flip[r.aidx][l] = '0;
+      for (int l = 0; l < LDSP_LANES; l++)
+      if (vm_writes_lane(vm_op, l)) iss_acc_flip[r.aidx][l] = '0;
     end
     if (r.st_v) begin
       /* verilator unroll_disable */
