@@ -116,10 +116,6 @@ Weaknesses found
 - The replay and injection tests place store-buffer injections while a run of
   vector stores keeps all eight entries full, because which entry holds which
   store is not visible at the ports.
-- ``make synth`` shows two pieces of area that buy nothing: the E3 load
-  correction in ``ldsp_lsu_align`` runs 16 full SECDED decoders where at most
-  9 words are used, and the R-stage vector forward in ``ldsp_issue`` has a
-  fourth source that only commit needs. They are not changed yet.
 - The three copies of each store-buffer flag survive synthesis only through
   the ``keep`` attributes of ``ldsp_tmr_reg``. ``dv/unit/tmr`` checks this on
   the generic netlist in CI, and ``make tmr-netlist`` checks it on the SG13G2

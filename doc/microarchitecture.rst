@@ -64,7 +64,7 @@ Pipeline
      - MAC products and accumulator read, vector ALU second stage, bank data
        with detection
    * - E3
-     - accumulate and read-out, load alignment
+     - accumulate and read-out, load correction and alignment
    * - C
      - every check resolves, then the bundle commits whole or not at all
 
@@ -197,6 +197,13 @@ discarded on a squash.
   all its banks. Full words are written directly. A partial word is read,
   corrected, merged with the new bytes, re-encoded and written while the bank
   is held. An uncorrectable read there writes poison.
+
+A load's bank words are checked in E2, and their raw code words and
+syndromes are registered into E3. E3 rotates the code words so that the word
+at the access address comes first, then runs a full decoder on each of the
+nine words that a vector access can span. A flip in the E3 register of a used
+word is therefore corrected as well, while the log and the replay take the
+registered E2 results.
 
 There is no store-to-load forwarding. A load or sub-word store that overlaps
 an older entry holds in E1 until that entry has drained. A sub-word store also

@@ -241,12 +241,14 @@ places where the logic seemed to do the same work twice.
   is in E3 when its consumer is in R is in C during the consumer's first E1
   cycle, where the E1 network reaches it. The E3 source of ``u_vfwd_r`` is
   therefore removed, and issue went from 467,212 to 423,836 um2.
-- Load correction in ``ldsp_lsu_align`` runs a full decoder on each of the 16
+- Load correction in ``ldsp_lsu_align`` ran a full decoder on each of the 16
   bank words in E3, although E2 has already registered their syndromes.
   Correcting from the registered syndromes would roughly halve the unit
   (7,279 to 3,760 generic cells in a trial), but the full decoders also
   correct a flip in the E3 raw data register, which nothing else protects.
-  They buy protection, so they stay.
+  A load uses at most nine words, so the unit now rotates the raw code words
+  first and decodes only those nine, each from its own E3 code word. A Yosys
+  ``synth`` of the unit alone went from 7,056 to 4,572 generic cells.
 
 Timing after global placement
 -----------------------------

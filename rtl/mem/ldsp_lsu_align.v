@@ -24,15 +24,37 @@ module ldsp_lsu_align (
   localparam integer CHK_W = LDSP_CHK32_W;
   localparam integer ROW_BITS = BANKS * WORD_W;
 
+  localparam integer USED_WORDS = LDSP_VLEN / WORD_W + 1;  // a vector at an odd halfword spans nine words
+  localparam integer USED_BITS = USED_WORDS * WORD_W;
+
   integer i;
   genvar g;
 
-  // CORRECTION
-  wire [ROW_BITS-1:0] row;
+  // WORD ROTATE
+  // The row is circular because wrapped banks were read one row higher, so
+  // the code word at the access address comes first after the rotation.
+  wire [ROW_BITS-1:0] data_row;
+  wire [ BANKS*8-1:0] check_row;
 
   generate
-    for (g = 0; g < BANKS; g = g + 1) begin : g_bank
-      // Detection was done in E2.
+    for (g = 0; g < BANKS; g = g + 1) begin : g_split
+      assign data_row[g*WORD_W+:WORD_W] = raw_i[g*CODE_W+:WORD_W];
+      assign check_row[g*8+:8] = {1'b0, raw_i[g*CODE_W+WORD_W+:CHK_W]};
+    end
+  endgenerate
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2*ROW_BITS-1:0] data_rotated = {data_row, data_row} >> {addr_i[5:2], 5'd0};
+  wire [ 2*BANKS*8-1:0] check_rotated = {check_row, check_row} >> {addr_i[5:2], 3'd0};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // CORRECTION
+  // Each word that an access can use is decoded again from its E3 code word,
+  // so a flip in the E3 register is corrected as well. Detection was done in E2.
+  wire [ USED_BITS-1:0] words;
+
+  generate
+    for (g = 0; g < USED_WORDS; g = g + 1) begin : g_word
       /* verilator lint_off UNUSEDSIGNAL */
       wire [CHK_W-1:0] unused_syn;
       wire unused_ce;
@@ -43,33 +65,30 @@ module ldsp_lsu_align (
       ldsp_secded_dec #(
           .K(WORD_W)
       ) u_dec (
-          .data_i (raw_i[g*CODE_W+:WORD_W]),
-          .check_i(raw_i[g*CODE_W+WORD_W+:CHK_W]),
+          .data_i (data_rotated[g*WORD_W+:WORD_W]),
+          .check_i(check_rotated[g*8+:CHK_W]),
           .syn_o  (unused_syn),
           .ce_o   (unused_ce),
           .ue_o   (unused_ue),
-          .data_o (row[g*WORD_W+:WORD_W]),
+          .data_o (words[g*WORD_W+:WORD_W]),
           .check_o(unused_check)
       );
     end
   endgenerate
 
-  // VECTOR ROTATE
-  // The row is circular because wrapped banks were read one row higher. Only
-  // the low slice of each shifter below is used.
+  // VECTOR SELECT
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [2*ROW_BITS-1:0] row_rotated = {row, row} >> {addr_i[5:1], 4'd0};
+  wire [USED_BITS-1:0] words_shifted = words >> {addr_i[1], 4'd0};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign vector_o = row_rotated[LDSP_VLEN-1:0];
+  assign vector_o = words_shifted[LDSP_VLEN-1:0];
 
   // SCALAR EXTRACT
+  wire [WORD_W-1:0] word = words[WORD_W-1:0];
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ROW_BITS-1:0] word_shifted = row >> {addr_i[5:2], 5'd0};
-  wire [  WORD_W-1:0] word_at_byte = word_shifted[WORD_W-1:0] >> {addr_i[1:0], 3'd0};
+  wire [WORD_W-1:0] word_at_byte = word >> {addr_i[1:0], 3'd0};
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [  WORD_W-1:0] word = word_shifted[WORD_W-1:0];
-  reg  [  WORD_W-1:0] scalar;
+  reg  [WORD_W-1:0] scalar;
 
   always @* begin
     case (op_i)
