@@ -213,6 +213,21 @@ Top-level directed tests
    * - ``weak_ctrl_three``
      - three control words flipped in one cycle while bundles commit, the
        committed PC the third. All three count in ERRCNT
+   * - ``weak_pipe_slot``
+     - a PIPE injection into the SB and the LS register of each stage from E1
+       to C, armed ahead of six bundles without an operation in that slot.
+       It fires once, on the bundle with the operation, which is refetched
+       and logged with its PC and slot, and the run ends as the model does
+   * - ``weak_acc_kept_lane``
+     - upsets of accumulator lanes that CMULR and CMULI keep or replace, each
+       followed by a read-out of the lane. A kept lane replays at the complex
+       operation, and a replaced one, also with two bits, is overwritten
+       without a report, as the model predicts
+   * - ``weak_e3_correct``
+     - one bit of every word that a vector load over the row wrap, a word
+       load and a byte load use is flipped in the E3 register after the E2
+       check, and two bits of the vector load's first unused word. Every
+       load delivers the stored data with nothing logged
    * - ``cover_irq_lines``
      - every interrupt line taken alone with all eight enabled, then all
        eight raised at once and each dropped once it has been taken, so the
