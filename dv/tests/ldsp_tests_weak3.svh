@@ -45,8 +45,8 @@ task automatic weak_slot_case(bit ls, int stage, int at);
   check(fired == 1, $sformatf("%s: the injection fired %0d times", what, fired));
   check(iss_refetches == 1, $sformatf("%s: %0d refetches, expected 1", what, iss_refetches));
   u_apb.expect_read(LDSP_APB_INJ_ARM, 32'h0);
-  u_apb.expect_read(LDSP_APB_ELOG_INFO, log_info(0, LDSP_ARR_PIPE, LDSP_SRC_CHECK,
-                                                 ls ? LDSP_SLOT_LS : LDSP_SLOT_SB, 0));
+  u_apb.expect_read(LDSP_APB_ELOG_INFO, log_info(
+                    0, LDSP_ARR_PIPE, LDSP_SRC_CHECK, ls ? LDSP_SLOT_LS : LDSP_SLOT_SB, 0));
   u_apb.expect_read(LDSP_APB_ELOG_PC, 32'(at));
   u_apb.expect_read(LDSP_APB_ERRCNT0 + 12'(4 * LDSP_ARR_PIPE), 32'h1);
 endtask
@@ -126,7 +126,7 @@ task automatic weak_flip_e3(int offset, int words, int first_bit, bit unused_too
   end
   if (unused_too) begin
     int at = ((bank + words) % LDSP_DBANKS) * LDSP_DCODE_W;
-    u_core.u_lsu.ls_raw_e3[at+1] = ~u_core.u_lsu.ls_raw_e3[at+1];
+    u_core.u_lsu.ls_raw_e3[at+1]  = ~u_core.u_lsu.ls_raw_e3[at+1];
     u_core.u_lsu.ls_raw_e3[at+20] = ~u_core.u_lsu.ls_raw_e3[at+20];
   end
 endtask
