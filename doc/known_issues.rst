@@ -84,11 +84,11 @@ Weaknesses found
   replays twice, which the replay limit still allows.
 - ``cm_replay`` reaches the program TCM address and enables in its own cycle.
   That path is part of the failing timing above.
-- A PIPE injection into an SB or LS slot register fires as soon as its stage
-  holds a bundle, also when that bundle has no operation in the slot. The
-  parity checks of those two slots are qualified by the slot's own valid
-  bit, so such a flip reaches no check, changes nothing and logs nothing.
-  ``upset_parity`` behaves the same way.
+- The testbench's ``upset_parity`` flips an SB or LS parity register as soon
+  as its stage holds a bundle, also when that bundle has no operation in the
+  slot. The checks of those two slots are qualified by the slot's own valid
+  bit, so such a flip reaches no check and logs nothing. A PIPE injection
+  waits for an operation in the slot.
 - The upset campaign never flips a data bit of a parity-covered register. It
   inverts the parity bit, which a check sees the same way, but a missing
   check then shows as an overwritten upset rather than a silent one. The
@@ -102,9 +102,6 @@ Weaknesses found
 - Of the 30 campaign upsets in the store buffer, 28 found an empty entry or
   an unused data word. The campaign barely exercises the correction of a
   drained entry.
-- The reference model clears the upset of every lane of an accumulator that
-  a bundle writes, also for the R and I operations, which keep half of the
-  lanes.
 - A reset edge inside the setup window of an SRAM macro, in the cycle in which
   a read-modify-write writes, can leave that word undefined. Outside that
   window the write is abandoned and the word keeps its old value, as the
@@ -121,10 +118,6 @@ Weaknesses found
 - The replay and injection tests place store-buffer injections while a run of
   vector stores keeps all eight entries full, because which entry holds which
   store is not visible at the ports.
-- ``make synth`` shows two pieces of area that buy nothing: the E3 load
-  correction in ``ldsp_lsu_align`` runs 16 full SECDED decoders where at most
-  9 words are used, and the R-stage vector forward in ``ldsp_issue`` has a
-  fourth source that only commit needs. They are not changed yet.
 - The three copies of each store-buffer flag survive synthesis only through
   the ``keep`` attributes of ``ldsp_tmr_reg``. ``dv/unit/tmr`` checks this on
   the generic netlist in CI, and ``make tmr-netlist`` checks it on the SG13G2
