@@ -74,8 +74,22 @@ These fail and are listed in ``dv/tests/known_fail.list``:
   proof from reset has not been written, and the table already waives two
   rows, so the row counts as a survivor.
 
+- ``audit_meet_three``. It repeats ``scrub_meet_drain_dma`` and counts the
+  cycles in which the scrubber, a DMA write and a store drain ask for one data
+  TCM bank. None of the 39 trials brings all three together, and none brings
+  the drain and the DMA write together, because the DMA beat reaches the bank
+  only after the drain. The three-way meeting is shown by
+  ``audit_meet_direct`` instead.
+
 Weaknesses found
 ----------------
+
+- ``clear_trace`` sets the commit checker's error count to zero, so a test
+  that makes several runs fails only on a checker mismatch of its last run.
+  The mismatches of earlier runs are printed and then lost. The end state and
+  the log are still checked after every run. ``audit_strict_<test>`` counts
+  every mismatch, and the replay, injection, scrubber-meeting and reset tests
+  pass that way.
 
 - The fetch unit keeps one corrected program word. If a younger bundle finds
   another correctable word before the older bundle replays, the older one

@@ -429,6 +429,133 @@ up to the detection.
        halfway, with one random correctable flip in the program TCM, scalar
        file, vector file, accumulators or data TCM, twice each
 
+
+Replay, scrubber and injection items
+------------------------------------
+
+Each item of the two features maps to the top-level tests that check it. We
+read every test body against its item, and where a test ran but did not show
+what the item asks, an ``audit_*`` test was added. A name of the form
+``audit_strict_<test>`` runs ``<test>`` with every commit-checker mismatch
+counted as a failure, because ``clear_trace`` zeroes the checker's count at
+the start of each run, so a test of several runs otherwise fails only on a
+mismatch in its last run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Item
+     - Tests
+   * - Every syllable of a fetched bundle, a line-crossing bundle, a loop body
+     - ``replay_fetch``
+   * - Every scalar read port
+     - ``replay_srf``, ``ctrl_replay_srf``
+   * - Every vector granule on every vector read port
+     - ``replay_vrf``
+   * - Every accumulator lane
+     - ``replay_acc``, ``audit_acc_lanes``
+   * - Scalar and vector loads at every start bank
+     - ``replay_load``
+   * - The check read of a sub-word store
+     - ``replay_store``
+   * - A DMA read
+     - ``replay_dma``
+   * - Store-buffer data, address and masks
+     - ``replay_stbuf``, ``audit_stbuf_words``
+   * - Cost of each case against 12 cycles, worst case in the README
+     - ``REPLAY_COST`` and ``REPLAY_WORST`` lines of the tests above
+   * - Program TCM worst case, a partial DMA write holding the bank at the
+       detection
+     - ``replay_ptcm_dma``, ``audit_ptcm_hold``
+   * - Last bundle of an inner loop on its final iteration
+     - ``replay_loop_end``, ``ctrl_replay_srf``
+   * - Straddling sub-word store with one uncorrectable word
+     - ``replay_straddle_ue``
+   * - Second upset during a replay, same word and another array
+     - ``replay_second_upset``
+   * - Interrupt during a replay
+     - ``replay_irq``, ``ctrl_replay_hold``
+   * - Halt request during a replay
+     - ``replay_halt``, ``ctrl_replay_hold``
+   * - Correctable address register
+     - ``replay_addr_reg``, ``review_addr_reg_ce``
+   * - Reset in mid-replay and mid-repair, run in the first cycle after it
+     - ``replay_reset``
+   * - Random programs with one correctable upset in every array
+     - ``replay_random_s1`` to ``s3`` (five arrays),
+       ``audit_random_arrays_s1``, ``audit_random_arrays_s2`` (all nine),
+       ``audit_strict_replay_random_s1``
+   * - APB injection into every array, one and two bits, under kernels
+     - ``inject_srf``, ``inject_vrf``, ``inject_acc``, ``inject_dtcm``,
+       ``inject_ptcm``, ``inject_fbuf``, ``inject_stbuf``, ``inject_pipe``,
+       ``inject_parity``, ``inject_ctrl``, ``inject_arm``
+   * - Scrubber fixes, passes, uncorrectable words left alone, pass time
+     - ``scrub_walk``, ``scrub_dtcm``, ``scrub_ptcm``, ``scrub_pass_time``
+   * - Scrubber, DMA write and draining store on one word in one cycle
+     - ``scrub_meet_drain_dma``, ``audit_meet_three``, ``audit_meet_direct``
+   * - Scrubber against a replay repair on one word
+     - ``scrub_meet_repair``, ``audit_meet_repair``
+   * - DMA write to a program word that the scrubber is repairing
+     - ``scrub_dma_write``, ``audit_scrub_dma_overlap``
+   * - DMA bound and throughput with the scrubber, and with injections and
+       replays
+     - ``dma_wait_scrub``, ``dma_wait_inject``
+   * - Every APB register, PSLVERR, access in the first cycle after reset
+     - ``apb_map``, ``apb_first_cycle``
+   * - Reset in mid-scrub and mid-injection
+     - ``apb_reset_scrub``, ``apb_reset_inject``, ``audit_reset_program``
+   * - Partial DMA writes to one program TCM bank against redirects
+     - ``weak_ptcm_redirect``
+   * - Two drains in a row, each with two poisoned words
+     - ``weak_drain_poison``
+   * - Two correctable control-word upsets in one cycle
+     - ``weak_ctrl_two``
+
+The added tests:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Covers
+   * - ``audit_acc_lanes``
+     - a correctable flip in every lane of a0 under a MAC and of a1 under a
+       read-out, check bits included, each with its cost
+   * - ``audit_stbuf_words``
+     - every bit of a store-buffer address and mask word and one bit of every
+       data word, each with its cost. The injection moves a cycle at a time
+       until the drain logs it, and the log is then compared with the model
+   * - ``audit_ptcm_hold``
+     - ``replay_ptcm_dma`` with the detections counted that find a program
+       TCM line bank held by a read-modify-write, at least one required
+   * - ``audit_meet_three``
+     - ``scrub_meet_drain_dma`` with the cycles counted in which the
+       scrubber, a DMA write and a drain ask for one data TCM bank, at least
+       one required
+   * - ``audit_meet_direct``
+     - a loop of byte stores and a stream of partial DMA writes to other
+       bytes of one word, with the data walk reaching the word while both
+       run. At least one cycle must hold all three requests, and the word
+       ends as the model predicts with a clean code and no event
+   * - ``audit_meet_repair``
+     - ``scrub_meet_repair`` with the cycles counted in which a replay repair
+       meets the scrubber's read or fix on one bank, at least one required
+   * - ``audit_scrub_dma_overlap``
+     - ``scrub_dma_write`` with the cycles counted in which a DMA beat and a
+       repair ask for the program TCM together, at least one required
+   * - ``audit_random_arrays_s<seed>``
+     - random programs with one single-bit upset in each of the nine arrays,
+       three at random places and cycles and up to twelve until one is
+       found. Every run is compared with the model, and the checker's
+       mismatches of every run count
+   * - ``audit_reset_program``
+     - reset at every third cycle of the program walk around a correctable
+       word, and at each cycle after arming a program TCM injection. The word
+       holds its old or new code, the registers read 0, and a run after the
+       last reset matches the model
+
 Random programs
 ---------------
 

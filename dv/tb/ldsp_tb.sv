@@ -444,6 +444,7 @@ module ldsp_tb;
   `include "ldsp_tests_weak2.svh"
   `include "ldsp_tests_redirect.svh"
   `include "ldsp_tests_cover.svh"
+  `include "ldsp_tests_audit.svh"
 
   function automatic void prepare_memories(int seed);
     void'($urandom(seed));
@@ -475,6 +476,7 @@ module ldsp_tb;
     if (!known) weak2_test(name, known);
     if (!known) redirect_test(name, known);
     if (!known) cover_test(name, known);
+    if (!known) audit_test(name, known);
     if (!known) fail($sformatf("unknown test %s", name));
   endtask
 
