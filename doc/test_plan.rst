@@ -321,6 +321,7 @@ every run with the model.
      - one flipped bit in the registered overlap vector, address, pointer,
        read flag and bank set of a held access. Each one is refetched, and
        the end state matches the model
+
 Early redirect
 --------------
 A taken transfer sends its redirect from R before it issues when the bundle
@@ -331,7 +332,13 @@ and halts that meet a transfer waiting in R. Where the program allows it,
 the cost of every transfer is measured at commit and must be max(0, 2 - w)
 cycles. Each test also checks that some redirect left before its bundle
 issued, and compares the commit trace and the end state with the model.
+
+.. list-table::
+   :header-rows: 1
    :widths: 32 68
+
+   * - Test
+     - Covers
    * - ``redirect_hold_bank``
      - BEQ, J, LOOPI and CALL behind a load that a DMA beat on its bank holds,
        swept over 16 start offsets of the beat, DMA reads and writes
@@ -375,6 +382,7 @@ issued, and compares the commit trace and the end state with the model.
      - a flipped target PC and fall-through PC in R, and the flag set in
        error while its branch waits for an operand. Each must refetch and
        end as the model does
+
 ``dv/unit/fetch`` repeats its timed branch, nested loop and loop-body transfer
 runs with random E1 holds, which stop issue but not the redirect, and checks
 that the target issues exactly three cycles after the redirect or one cycle

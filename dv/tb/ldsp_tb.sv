@@ -289,7 +289,9 @@ module ldsp_tb;
     iss_reset(boot_pc);
   endtask
 
+  // A mismatch of an earlier run of the same test fails here, before its count is cleared.
   task automatic clear_trace();
+    if (iss_check_errors != 0) fail($sformatf("commit checker: %s", iss_check_message));
     iss_check_errors = 0;
     iss_commits = 0;
     iss_traps = 0;
