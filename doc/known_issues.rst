@@ -86,13 +86,6 @@ These fail and are listed in ``dv/tests/known_fail.list``:
 Weaknesses found
 ----------------
 
-- ``clear_trace`` sets the commit checker's error count to zero, so a test
-  that makes several runs fails only on a checker mismatch of its last run.
-  The mismatches of earlier runs are printed and then lost. The end state and
-  the log are still checked after every run. ``audit_strict_<test>`` counts
-  every mismatch, and the replay, injection, scrubber-meeting and reset tests
-  pass that way.
-
 - The fetch unit keeps one corrected program word. If a younger bundle finds
   another correctable word before the older bundle replays, the older one
   replays twice, which the replay limit still allows.
