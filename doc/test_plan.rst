@@ -473,10 +473,9 @@ Replay, scrubber and injection items
 Each item of the two features maps to the top-level tests that check it. We
 read every test body against its item, and where a test ran but did not show
 what the item asks, an ``audit_*`` test was added. A name of the form
-``audit_strict_<test>`` runs ``<test>`` with every commit-checker mismatch
-counted as a failure, because ``clear_trace`` zeroes the checker's count at
-the start of each run, so a test of several runs otherwise fails only on a
-mismatch in its last run.
+``audit_strict_<test>`` runs ``<test>`` and fails in the cycle of its first
+commit-checker mismatch. Every other test fails on such a mismatch at its
+end or at the start of its next run, when ``clear_trace`` clears the count.
 
 .. list-table::
    :header-rows: 1

@@ -1,7 +1,6 @@
 // STRICT COMMIT CHECK
-// clear_trace() zeroes the commit checker's error count, so a test of several runs only
-// fails on a trace mismatch of its last run. A test named audit_strict_<name> runs <name>
-// with every mismatch latched as a test failure when it is seen.
+// A test named audit_strict_<name> runs <name> and fails in the cycle of its first
+// commit-checker mismatch, so the log shows the failure where it happened.
 bit audit_strict = 0;
 bit audit_latched = 0;
 
