@@ -162,6 +162,21 @@ mutant() {
     return
   fi
 
+  # SymbiYosys proof of an equivalent mutant, run in place of eqy where the
+  # row has its own sby file. Every task must pass.
+  if [ "${tests%% *}" = equivalent ] && [ -f "$root/dv/mutants/mutant_$id.sby" ]; then
+    ln -s "$root" "$work/gold"
+    ln -s tree "$work/gate"
+    if (cd "$work" && timeout "$limit" sby -f -j 2 --prefix "$work/sby" "$root/dv/mutants/mutant_$id.sby") \
+         > "$work/sby.log" 2>&1 && grep -q "DONE (PASS" "$work/sby.log" \
+       && ! grep -q "DONE (\(FAIL\|ERROR\|UNKNOWN\|TIMEOUT\)" "$work/sby.log"; then
+      echo "equivalent $id ${SECONDS}s sby"
+    else
+      echo "unproved $id ${SECONDS}s sby"
+    fi
+    return
+  fi
+
   # proof of an equivalent mutant
   if [ "${tests%% *}" = equivalent ]; then
     ln -s "$root" "$work/gold"
