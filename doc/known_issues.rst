@@ -62,17 +62,8 @@ Targets not met or not measured
 Failing tests
 -------------
 
-These fail and are listed in ``dv/tests/known_fail.list``:
-
-- ``mutant_37``. Row 37 of the mutant table, a deliberate test bug that
-  resets ``ls_bank_set_e1`` to all ones, survives ``dv/unit/lsu``. By our
-  reading the value is never used: it is read only behind
-  ``ls_core_req_e1``, which needs a valid E1 access that has loaded the
-  register, and in the E1 field parity, which sixteen ones leave unchanged.
-  An eqy proof of equivalence fails, because eqy starts each partition from
-  any state, and a state can hold a valid E1 read with another bank set. A
-  proof from reset has not been written, and the table already waives two
-  rows, so the row counts as a survivor.
+Tests that fail are listed here and in ``dv/tests/known_fail.list``. None
+is listed at present.
 
 Weaknesses found
 ----------------

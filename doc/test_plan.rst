@@ -1043,10 +1043,11 @@ runs its tests in order. The killing test is listed first, and the first
 failure ends the row and passes it. A testbench watchdog counts as a
 failure. A failed build, a wall-clock time-out or a missing test fails the
 row. A test listed in ``dv/tests/known_fail.list`` is skipped, because it
-also fails on the design itself. A row marked equivalent reruns its eqy proof
-(``dv/mutants/mutant_<id>.eqy``) instead, and the row fails unless eqy
-reports the designs equivalent. New rows wait until their tests pass on the
-design and then join. The two waived rows give their reasons in the table.
+also fails on the design itself. A row marked equivalent reruns its proof
+instead, ``dv/mutants/mutant_<id>.sby`` where the row has one and
+``dv/mutants/mutant_<id>.eqy`` otherwise, and the row fails unless every
+SymbiYosys task passes or eqy reports the designs equivalent. New rows wait
+until their tests pass on the design and then join. The two waived rows give their reasons in the table.
 
 A row leaves the table only when it does not build or its line is gone. A
 row whose old line is no longer in its file fails the run by name, whether it
@@ -1082,11 +1083,14 @@ whole testbench. A load-store row took 39 s to 132 s, a MAC row 143 s to
 row, never a kill.
 
 Rows 35 to 37 were drawn after that run and ran on the merged design with
-``JOBS=3 LDSP_COVERAGE=1 bash dv/scripts/mutants.sh run 35 36 37``. Row 37
-survives the load-store testbench. Its changed reset value is read only
-behind ``ls_core_req_e1`` and in the E1 field parity, where sixteen ones
-leave the parity unchanged, so it still needs an eqy proof with the data TCM
-in scope, and ``make mutants`` fails on it until then.
+``JOBS=3 LDSP_COVERAGE=1 bash dv/scripts/mutants.sh run 35 36 37``.
+
+Row 37 survives the load-store testbench and is proved equivalent from reset
+by ``dv/mutants/mutant_37.sby``, an induction step of the unit against its
+mutant (smtbmc with yices) and of the data TCM with the bank set changed
+while no request is made (abc pdr), each on a miter whose copies share their
+registers. It passed in 182 s with ``JOBS=2 bash dv/scripts/mutants.sh run 37``
+at a load of about 17 on 8 cores.
 
 .. list-table::
    :header-rows: 1
@@ -1255,8 +1259,8 @@ in scope, and ``make mutants`` fails on it until then.
    * - 37
      - lsu
      - control
-     - joined
-     - survived after 283s, failed
+     - equivalent
+     - survived ``dv/unit/lsu`` after 283s, then proved equivalent by ``mutant_37.sby`` in 182s
 
 Cover points
 ------------
