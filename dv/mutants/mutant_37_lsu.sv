@@ -20,20 +20,20 @@ module mutant_37_lsu (
   // inputs and every other register, are left open, so each is one free value
   // shared by both copies.
   lsu_pair u_pair (
-      .in_rst_n            (rst_n),
-      .v_e1_q              (v_e1_q),
-      .gold_bank_q         (gold_bank_q),
-      .gold_bank_alias_q   (gold_bank_q),
-      .gate_bank_q         (gate_bank_q),
-      .gate_bank_alias_q   (gate_bank_q),
-      .trigger             (trigger),
-      .gold_ls_core_req_e1 (gold_req),
-      .v_e1_d              (v_e1_d),
-      .v_e1_v              (v_e1_v),
-      .gold_bank_d         (gold_bank_d),
-      .gate_bank_d         (gate_bank_d),
-      .gold_core_bank      (gold_core_bank),
-      .gate_core_bank      (gate_core_bank)
+      .in_rst_n           (rst_n),
+      .v_e1_q             (v_e1_q),
+      .gold_bank_q        (gold_bank_q),
+      .gold_bank_alias_q  (gold_bank_q),
+      .gate_bank_q        (gate_bank_q),
+      .gate_bank_alias_q  (gate_bank_q),
+      .trigger            (trigger),
+      .gold_ls_core_req_e1(gold_req),
+      .v_e1_d             (v_e1_d),
+      .v_e1_v             (v_e1_v),
+      .gold_bank_d        (gold_bank_d),
+      .gate_bank_d        (gate_bank_d),
+      .gold_core_bank     (gold_core_bank),
+      .gate_core_bank     (gate_core_bank)
   );
 
   // STEP
