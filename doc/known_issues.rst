@@ -64,8 +64,7 @@ Targets not met or not measured
 Failing tests
 -------------
 
-Tests that fail are listed here and in ``dv/tests/known_fail.list``. None
-is listed at present.
+Tests that fail are listed here and in ``dv/tests/known_fail.list``.
 
 - ``audit_meet_three``. It repeats ``scrub_meet_drain_dma`` and counts the
   cycles in which the scrubber, a DMA write and a store drain ask for one data
