@@ -8,7 +8,7 @@ TOP      := ldsp_core
 export BUILD JOBS
 
 .PHONY: all ci lint lint-verilator lint-slang elab test test-unit test-top coverage formal mutants model \
-	synth tmr-netlist pnr pnr-place-timing campaign clean
+	synth tmr-netlist gate-sim pnr pnr-place-timing campaign clean
 
 all: lint test elab
 
@@ -61,6 +61,11 @@ synth:
 # Store-buffer flag triplication on the SG13G2 netlist of make synth
 tmr-netlist:
 	sh dv/unit/tmr/run.sh $(BUILD)/unit $(BUILD)/synth/ldsp_core_syn.v
+
+# Reset from X in Icarus and top-level tests in Verilator, on the netlist of make synth
+GATE_TESTS ?= kernel_dot
+gate-sim:
+	bash dv/gate/gate_sim.sh $(BUILD)/gate $(BUILD)/synth/ldsp_core_syn.v $(GATE_TESTS)
 
 # Layout with OpenROAD-flow-scripts, in the build folder; PNR_TARGET picks the last
 # stage, and PNR_NETLIST starts from a netlist of make synth instead of the flow's synthesis
