@@ -63,7 +63,7 @@ tmr-netlist:
 	sh dv/unit/tmr/run.sh $(BUILD)/unit $(BUILD)/synth/ldsp_core_syn.v
 
 # Reset from X in Icarus and top-level tests in Verilator, on the netlist of make synth
-GATE_TESTS ?= kernel_dot
+GATE_TESTS ?= kernel_dot kernel_fir kernel_fft
 gate-sim:
 	bash dv/gate/gate_sim.sh $(BUILD)/gate $(BUILD)/synth/ldsp_core_syn.v $(GATE_TESTS)
 

@@ -33,8 +33,36 @@ Targets not met or not measured
   states that CMULR and CMULI do not read the lanes they replace, which the
   model follows. The two seeds pass as named tests, but the 10,000 runs have
   not been repeated on the fixed design.
-- The gate-level check that the synthesized netlist leaves reset with every
-  control output known has not been run.
+- The SG13G2 netlist of ``make synth`` does not leave reset with every
+  control output known. ``make gate-sim`` starts it in Icarus with every
+  flop at X and the project's SRAM models, holds the inputs idle, asserts
+  reset for four cycles and samples the control outputs for 400 cycles.
+  Every ready and valid, ``pready``, ``pslverr``, ``halted_o`` and
+  ``fatal_o`` are known from the first cycle. Six bits are X in all 400
+  cycles:
+
+  * ``s_axi_bresp``, ``s_axi_rresp`` and ``s_axi_rlast`` are read straight
+    from the storage of the B and R response FIFOs, which has no reset, while
+    BVALID and RVALID are low. The same testbench on the RTL shows the same
+    five bits.
+  * ``err_irq_o`` is X because the set term of its flop reads the data TCM's
+    DMA read-modify-write events. Their bank pair is selected by
+    ``dma_due_pair`` and qualified by the banks' ``captured_dma``, and
+    neither register is reset. No bank has a finished access, so the event
+    is 0 for any value of those registers, and the X comes from the
+    simulation, not from the logic. The RTL hides it, because an X condition
+    of an ``if`` leaves the flop at 0, but the gates pass it on.
+
+  The same run then takes the flattened netlist through the three kernel
+  tests in Verilator, which pass (see the README). Their harness
+  (``dv/gate``) reaches the core only through its ports, so it loads both
+  TCMs and reads the data TCM back over AXI, compares no register file, and
+  runs the model after the core halts instead of bundle by bundle. The
+  bound checkers are left out. The harness takes only the kernel tests,
+  which check their results in the data TCM against NumPy. Most other
+  top-level tests check the register files or the commit trace, plant
+  upsets or read internal signals by name, and the netlist has none of
+  these.
 - ``make ci`` takes longer than the half hour it aims at. On a clean clone
   with light other load it passed in 1,952 s (32.5 min). The mutants took
   1,078 s of that, and row 25 alone 739 s, because its unit testbench ran
@@ -63,6 +91,9 @@ Failing tests
 -------------
 
 These fail and are listed in ``dv/tests/known_fail.list``:
+
+- ``gate_reset``. The reset check of ``make gate-sim`` on the SG13G2
+  netlist, with the six unknown output bits given among the targets above.
 
 - ``mutant_37``. Row 37 of the mutant table, a deliberate test bug that
   resets ``ls_bank_set_e1`` to all ones, survives ``dv/unit/lsu``. By our

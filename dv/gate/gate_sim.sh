@@ -5,7 +5,7 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 out=$(realpath -m "${1:-build/gate}")
 netlist=$(realpath -m "${2:-build/synth/ldsp_core_syn.v}")
 shift 2 2>/dev/null || shift $#
-tests=${*:-kernel_dot}
+tests=${*:-kernel_dot kernel_fir kernel_fft}
 : "${PDK_ROOT:?PDK_ROOT must point at the PDK}"
 cells=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell
 jobs=${JOBS:-2}
@@ -25,6 +25,7 @@ if iverilog -g2012 -gno-specify -s ldsp_gate_reset_tb -I dv/models -o "$out/rese
   dv/gate/ldsp_gate_reset_tb.v "$netlist" "$cells/verilog/sg13g2_stdcell.v" \
   "$cells/verilog/sg13g2_udp.v" dv/models/RM_IHPSG13_1P_*.v > "$out/reset_build.log" 2>&1; then
   vvp -n "$out/reset.vvp" +sram_seed=1 > "$out/reset.log" 2>&1
+  rm -f "$out/reset.vvp"
   grep '^gate reset' "$out/reset.log" | head -30
   if grep -q 'GATE RESET PASS' "$out/reset.log"; then
     grep 'GATE RESET PASS' "$out/reset.log"
@@ -67,6 +68,8 @@ if ! verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVE
   echo "GATE TEST FAIL (Verilator build, see $out/tb_build.log)"
   exit 1
 fi
+# The flat netlist and the generated C++ run to about 1 GB, so only the binary is kept.
+rm -f "$out/ldsp_core_flat.v" "$out"/tb/*.cpp "$out"/tb/*.o "$out"/tb/*.d
 for test in $tests; do
   timeout 3600 "$out/tb/Vldsp_gate_tb" +TEST="$test" +verilator+seed+1 +verilator+rand+reset+2 \
     +sram_seed=1 > "$out/$test.log" 2>&1

@@ -118,8 +118,9 @@ is not on the path.
 Outside CI: `make model` runs the Murphi models with rumur, `make synth`
 synthesizes the core to SG13G2 cells with Yosys and prints the area of each
 unit, `make tmr-netlist` checks the store-buffer flag triplication on that
-netlist, and `make pnr` runs the OpenROAD flow (`syn/config.mk`) in
-`$(BUILD)/pnr`, with `make pnr-place-timing` reporting timing after placement.
+netlist, `make gate-sim` starts that netlist from X in Icarus and runs the
+three kernel tests on it in Verilator (`GATE_TESTS` picks among them), and `make pnr` runs the OpenROAD flow (`syn/config.mk`) in `$(BUILD)/pnr`,
+with `make pnr-place-timing` reporting timing after placement.
 `doc/timing.rst` holds the results. `make campaign RUNS=N` runs N single-bit
 upsets on fixed seeds, one per run, and prints the outcome of each class per
 array.
@@ -162,6 +163,8 @@ with it. Targets are the specification's.
 | Murphi, pipeline | no error within five minutes | 5,529,069 states, no error, about 194 s | `make model` |
 | Standard cells after synthesis (SRAM macros excluded) | none set | 326,620 cells, 4.92 mm2 | `make synth` |
 | Setup slack at the slow corner, 64 MHz, after global placement | not negative | -26.68 ns, TNS -293,991 ns after the first round of timing changes (was -38.29 ns). The second round was not placed (`doc/timing.rst`) | `make pnr-place-timing` |
+| Control outputs after reset from X, SG13G2 netlist in Icarus | every control output known | not met: readies, valids, `pready`, `pslverr`, `halted_o` and `fatal_o` known from the first cycle, but `s_axi_bresp`, `s_axi_rresp`, `s_axi_rlast` and `err_irq_o` X for all 400 idle cycles (`doc/known_issues.rst`) | `make gate-sim` |
+| One top-level test on the SG13G2 netlist | passes | `kernel_dot`, `kernel_fir` and `kernel_fft` pass on the flattened netlist in Verilator, in 21,421, 24,798 and 21,120 cycles, the same counts as the same harness on the RTL, with the data TCM read over AXI and compared against NumPy and the model | `make gate-sim` |
 | Store-buffer flags on the SG13G2 netlist | three flops per bit, one upset masked | 84 flops, all six upsets masked | `make tmr-netlist` |
 
 `make ci` through `.ci/run` on a clean clone of the commit before this one
