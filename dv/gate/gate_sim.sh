@@ -19,8 +19,8 @@ fi
 status=0
 
 # RESET FROM X IN ICARUS
-# Every cell flop is a UDP that starts at X, and -gno-specify drops the timing checks that
-# would otherwise drive the cells' delayed inputs.
+# Every cell flop is a UDP that starts at X. The cells' specify blocks are left out, so
+# every cell switches in zero time.
 if iverilog -g2012 -gno-specify -s ldsp_gate_reset_tb -I dv/models -o "$out/reset.vvp" \
   dv/gate/ldsp_gate_reset_tb.v "$netlist" "$cells/verilog/sg13g2_stdcell.v" \
   "$cells/verilog/sg13g2_udp.v" dv/models/RM_IHPSG13_1P_*.v > "$out/reset_build.log" 2>&1; then
