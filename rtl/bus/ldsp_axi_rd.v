@@ -174,8 +174,15 @@ module ldsp_axi_rd #(
       .count_o(fifo_count)
   );
 
+  wire [1:0] head_resp;
+  wire       head_last;
+
+  // Response and last are forced low while the FIFO is empty, because its storage has
+  // no reset and a netlist must leave reset with every control output known.
   assign s_axi_rvalid = ~fifo_empty;
-  assign {s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast} = fifo_head;
+  assign {s_axi_rid, s_axi_rdata, head_resp, head_last} = fifo_head;
+  assign s_axi_rresp = head_resp & {2{s_axi_rvalid}};
+  assign s_axi_rlast = head_last & s_axi_rvalid;
 
   // verilator lint_off UNUSEDSIGNAL
   wire unused_rd = &{1'b0, fifo_full, beat_size, beat_addr[2:0], pres_beat[BEAT_W-3:13]};

@@ -220,6 +220,8 @@ module ldsp_axi_wr #(
     end
   end
 
+  wire [1:0] head_bresp;
+
   ldsp_fifo #(
       .WIDTH(ID_W + 2),
       .DEPTH(BFIFO_DEPTH)
@@ -229,13 +231,15 @@ module ldsp_axi_wr #(
       .push_i (valid_q2 & last_q2),
       .data_i ({id_q2, worst_resp}),
       .pop_i  (s_axi_bready & s_axi_bvalid),
-      .data_o ({s_axi_bid, s_axi_bresp}),
+      .data_o ({s_axi_bid, head_bresp}),
       .empty_o(bfifo_empty),
       .full_o (bfifo_full),
       .count_o(bfifo_count)
   );
 
+  // Forced low while empty, as on the read channel.
   assign s_axi_bvalid = ~bfifo_empty;
+  assign s_axi_bresp  = head_bresp & {2{s_axi_bvalid}};
 
   // verilator lint_off UNUSEDSIGNAL
   wire unused_wr = &{1'b0, s_axi_wlast, bfifo_full, wfifo_count, pres_beat[BEAT_W-4:WORD_LO+13],

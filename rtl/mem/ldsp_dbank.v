@@ -67,31 +67,33 @@ module ldsp_dbank (
       issued_rmw <= 1'b0;
       issued_repair <= 1'b0;
       issued_inject <= 1'b0;
+      issued_dma <= 1'b0;
       captured_v <= 1'b0;
       captured_rmw <= 1'b0;
       captured_repair <= 1'b0;
       captured_inject <= 1'b0;
+      captured_dma <= 1'b0;
     end else begin
       issued_v <= issue;
       issued_rmw <= op_rmw_i;
       issued_repair <= op_repair_i;
       issued_inject <= op_inject_i;
+      if (issue) issued_dma <= op_dma_i;
       captured_v <= issued_v;
       captured_rmw <= issued_rmw;
       captured_repair <= issued_repair;
       captured_inject <= issued_inject;
+      if (issued_v) captured_dma <= issued_dma;
     end
   end
 
   always @(posedge clk) begin
     if (issue) begin
-      issued_dma   <= op_dma_i;
       issued_row   <= op_row_i;
       issued_code  <= op_code_i;
       issued_bmask <= op_bmask_i;
     end
     if (issued_v) begin
-      captured_dma   <= issued_dma;
       captured_row   <= issued_row;
       captured_code  <= issued_code;
       captured_bmask <= issued_bmask;

@@ -286,28 +286,32 @@ module ldsp_dtcm (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dma_sent_v <= 1'b0;
-      dma_due_v  <= 1'b0;
+      dma_due_v <= 1'b0;
+      dma_sent_pair <= {PAIR_W{1'b0}};
+      dma_due_pair <= {PAIR_W{1'b0}};
+      dma_sent_read <= 1'b0;
+      dma_due_read <= 1'b0;
       scr_sent_v <= 1'b0;
-      scr_due_v  <= 1'b0;
+      scr_due_v <= 1'b0;
     end else begin
       dma_sent_v <= dt_dma_gnt;
       dma_due_v  <= dma_sent_v;
+      if (dt_dma_gnt) begin
+        dma_sent_pair <= dma_pair;
+        dma_sent_read <= !axi_dt_we;
+      end
+      if (dma_sent_v) begin
+        dma_due_pair <= dma_sent_pair;
+        dma_due_read <= dma_sent_read;
+      end
       scr_sent_v <= scr_win;
       scr_due_v  <= scr_sent_v;
     end
   end
 
   always @(posedge clk) begin
-    if (dt_dma_gnt) begin
-      dma_sent_pair <= dma_pair;
-      dma_sent_row  <= dma_row;
-      dma_sent_read <= !axi_dt_we;
-    end
-    if (dma_sent_v) begin
-      dma_due_pair <= dma_sent_pair;
-      dma_due_row  <= dma_sent_row;
-      dma_due_read <= dma_sent_read;
-    end
+    if (dt_dma_gnt) dma_sent_row <= dma_row;
+    if (dma_sent_v) dma_due_row <= dma_sent_row;
     if (scr_win) scr_sent_bank <= scr_dt_bank;
     if (scr_sent_v) scr_due_bank <= scr_sent_bank;
   end
