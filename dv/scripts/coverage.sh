@@ -55,7 +55,7 @@ runs=0
 if ! grep -qx "PASS tb_build" "$results/tb_build.txt" 2> /dev/null; then
   fail "top-level testbench did not build"
 fi
-while read -r result name rc data; do
+while read -r result name rc data _; do
   runs=$((runs + 1))
   if [ "$data" != yes ] || [ "$rc" -ge 124 ]; then
     if is_known "$name"; then

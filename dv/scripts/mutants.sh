@@ -152,7 +152,7 @@ draw() {
 
 # one mutant in its own copy of the tree
 mutant() {
-  local id=$1 work=$build/mutants/$1 tests test bin status result=survived ran=0 seed flags
+  local id=$1 work=$build/mutants/$1 tests test bin status result=survived ran=0 seed flags last
   SECONDS=0
   rm -rf "$work"
   mkdir -p "$work"
@@ -179,7 +179,12 @@ mutant() {
   tests=${tests#* }
 
   # The tests run in the order of the row, the killing test first, and the
-  # first kill ends the row.
+  # first kill ends the row. A test that killed the row in an earlier run in
+  # this build folder goes first.
+  last=$(awk -v id="$id" '$1 == id {print $2}' "$build/mutants/killers.txt" 2> /dev/null)
+  if [ -n "$last" ] && [[ " $tests " == *" $last "* ]]; then
+    tests="$last $(tr ' ' '\n' <<< "$tests" | grep -vxF "$last" | xargs)"
+  fi
   for test in $tests; do
     # A listed failure fails on the design itself, so it would kill every mutant
     if sed 's/[[:space:]]*#.*//' "$root/dv/tests/known_fail.list" 2> /dev/null | grep -qx "$test"; then
@@ -190,17 +195,18 @@ mutant() {
       bin=$work/${test##*/}
       flags=$(ldsp_verilator_flags "${test##*/}")
       mkdir -p "$bin"
-      (cd "$bin" && LDSP_VERILATOR_FLAGS=$flags timeout "$limit" bash "$work/tree/$test/run.sh" "$bin") \
+      (cd "$bin" && LDSP_VERILATOR_FLAGS=$flags ldsp_with_core timeout "$limit" bash "$work/tree/$test/run.sh" "$bin") \
         > "$bin.log" 2>&1
       status=$?
     else
       bin=$work/tb
       if [ ! -d "$bin" ]; then
-        (cd "$work/tree" && timeout "$limit" bash -c 'ldsp_build_tb "$0" 4' "$bin") \
-          > "$bin.log" 2>&1 || [ $? -ne 124 ] || { result=timeout; break; }
+        (cd "$work/tree" && ldsp_with_token "${LDSP_BUILD_TOKENS:-}" ldsp_with_core \
+          timeout "$limit" bash -c 'build_copy "$0"' "$bin") > "$bin.log" 2>&1 || [ $? -ne 124 ] \
+          || { result=timeout; break; }
       fi
       seed=$(sed 's/[[:space:]]*#.*//' "$root/dv/tests/ldsp_tests.list" | awk -v t="$test" '$1 == t {print ($2 == "" ? 1 : $2); exit}')
-      (cd "$work" && timeout "$limit" "$bin/Vldsp_tb" +TEST="$test" +verilator+seed+"${seed:-1}" \
+      (cd "$work" && ldsp_with_core timeout "$limit" "$bin/Vldsp_tb" +TEST="$test" +verilator+seed+"${seed:-1}" \
         +verilator+rand+reset+2 +sram_seed="${seed:-1}") > "$work/$test.log" 2>&1
       status=$?
       [ $status -eq 0 ] && ! grep -q "TEST $test PASS" "$work/$test.log" && status=1
@@ -223,15 +229,34 @@ mutant() {
   echo "$result $id ${SECONDS}s $test"
 }
 
+# The top-level testbench of a copy, of which only the executable is kept
+build_copy() {  # folder
+  local status
+  ldsp_build_tb "$1" 4
+  status=$?
+  find "$1" -maxdepth 1 -type f ! -name Vldsp_tb -delete
+  return $status
+}
+
+# Once a row has its verdict, its copy of the tree and its objects are deleted
+# and only its logs are kept.
+row() {  # id
+  local work=$build/mutants/$1
+  mutant "$1"
+  rm -rf "$work/tree" "$work/tb"
+  find "$work" -mindepth 2 -maxdepth 2 -type d -name 'obj*' -exec rm -rf {} +
+}
+
 run() {
   local out=$build/results/mutants.txt result id time test failed=0 waived joined order
   mkdir -p "$build/results" "$build/mutants"
   : > "$out"
+  rm -f "$build/mutants/killers.new"
   if [ ! -f "$table" ]; then
     echo "FAIL mutant_table" | tee -a "$out"
     return 1
   fi
-  export -f mutant ldsp_verilator_flags ldsp_build_tb
+  export -f row mutant build_copy ldsp_verilator_flags ldsp_build_tb ldsp_with_core ldsp_with_token
   export helper table build root limit ldsp_cover_waivers ldsp_uncovered_units
 
   # The table must keep thirty rows that are run and at most two waived.
@@ -265,6 +290,7 @@ run() {
   SECONDS=0
   while read -r result id time test; do
     echo "$result $id $time $test"
+    [ "$result" = killed ] && echo "$id $test" >> "$build/mutants/killers.new"
     if [ "$result" = killed ] || [ "$result" = equivalent ]; then
       echo "PASS mutant_$id" >> "$out"
     elif [ "$result" = survived ] && sed 's/[[:space:]]*#.*//' "$root/dv/tests/known_fail.list" \
@@ -274,8 +300,14 @@ run() {
       echo "FAIL mutant_$id" >> "$out"
       failed=1
     fi
-  done < <(echo "$order" | xargs -r -P "$jobs" -n 1 bash -c 'mutant "$0"')
+  done < <(echo "$order" | xargs -r -P "$jobs" -n 1 bash -c 'row "$0"')
   echo "mutants done in ${SECONDS}s"
+
+  # killing tests of this run ahead of older ones
+  cat "$build/mutants/killers.new" "$build/mutants/killers.txt" 2> /dev/null | awk '!seen[$1]++' \
+    > "$build/mutants/killers.tmp"
+  mv "$build/mutants/killers.tmp" "$build/mutants/killers.txt"
+  rm -f "$build/mutants/killers.new"
   return $failed
 }
 

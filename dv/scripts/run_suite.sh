@@ -19,11 +19,11 @@ is_known() {
   [ -f "$known_list" ] && grep -qx "$1" <(sed 's/[[:space:]]*#.*//' "$known_list")
 }
 
-# Raw lines are "status name exit data"; data says whether a coverage file was written.
+# Raw lines are "status name exit data seconds"; data says whether a coverage file was written.
 record() {  # raw out
   local status name rc data
   : > "$2"
-  while read -r status name rc data; do
+  while read -r status name rc data _; do
     if [ "$status" = PASS ]; then
       echo "PASS $name" >> "$2"
     elif is_known "$name"; then
@@ -39,6 +39,7 @@ record() {  # raw out
 # Each runs from its own build folder, so a coverage file named by default lands there.
 run_unit() {
   local dir=$1 unit work log rc status=FAIL data=no
+  SECONDS=0
   unit=$(basename "$dir")
   work=$build/unit/$unit
   log=$build/unit/$unit.log
@@ -58,12 +59,17 @@ run_unit() {
     mv "$work/coverage.dat" "$dat/unit_$unit.dat"
     data=yes
   fi
-  echo "$status unit_$unit $rc $data"
+
+  # CI keeps the logs and drops the objects once the run and its data are written
+  if [ "${LDSP_TIDY:-0}" = 1 ]; then
+    find "$work" -mindepth 1 -maxdepth 1 -type d -name 'obj*' -exec rm -rf {} +
+  fi
+  echo "$status unit_$unit $rc $data $SECONDS"
 }
 
 units() {
   mkdir -p "$build/unit" "$dat"
-  export -f run_unit ldsp_verilator_flags
+  export -f run_unit ldsp_verilator_flags ldsp_with_core ldsp_with_token
   export build dat ldsp_cover_waivers ldsp_uncovered_units
   # longest builds first
   local dirs=() dir
@@ -73,7 +79,7 @@ units() {
   for dir in "$root"/dv/unit/*/; do
     grep -qxF "$dir" <(printf '%s\n' "${dirs[@]}") || dirs+=("$dir")
   done
-  printf '%s\n' "${dirs[@]}" | xargs -P "$jobs" -n 1 bash -c 'run_unit "$0"' > "$results/unit.raw"
+  printf '%s\n' "${dirs[@]}" | xargs -P "$jobs" -n 1 bash -c 'ldsp_with_core run_unit "$0"' > "$results/unit.raw"
   record "$results/unit.raw" "$results/unit.txt"
   grep -v '^PASS' "$results/unit.raw" | while read -r _ name _; do
     tail -5 "$build/unit/${name#unit_}.log"
@@ -87,6 +93,10 @@ build_tb() {
   rm -f "$results/tb_build.txt"
   mkdir -p "$tbdir"
   if (cd "$root" && ldsp_build_tb "$tbdir" "$jobs") > "$tbdir/build.log" 2>&1; then
+    # The tests need only the executable, and the objects stay in the cache
+    if [ "${LDSP_TIDY:-0}" = 1 ]; then
+      find "$tbdir" -maxdepth 1 -type f ! -name Vldsp_tb ! -name '*.log' -delete
+    fi
     echo "PASS tb_build" | tee "$results/tb_build.txt"
   else
     tail -30 "$tbdir/build.log"
@@ -97,6 +107,7 @@ build_tb() {
 # The longest test (vec_readout) runs over 300,000 cycles and takes minutes when instrumented.
 run_one() {
   local name=$1 seed=$2 rc status=FAIL data=no cover=()
+  SECONDS=0
   if [ "${LDSP_COVERAGE:-0}" = 1 ]; then
     rm -f "$dat/top_$name.dat"
     cover=(+verilator+coverage+file+"$dat/top_$name.dat")
@@ -108,7 +119,22 @@ run_one() {
     status=PASS
   fi
   [ -f "$dat/top_$name.dat" ] && data=yes
-  echo "$status $name $rc $data"
+  echo "$status $name $rc $data $SECONDS"
+}
+
+# Longest first, so that no long test starts last. The times are those of the
+# last run in this build folder, or else those of the slowest tests in CI.
+slowest="vec_readout scrub_dma_write cover_scrub_interval cover_ptcm_scrub scrub_pass_time cover_ptcm_inject
+  scrub_walk hold_forward_sweep scrub_dtcm replay_random_s1 scalar_irq dma_bursts"
+
+ordered() {  # name seed lines on stdin
+  local times=$build/logs/test_times.txt
+  if [ -s "$times" ]; then
+    awk 'NR == FNR {t[$1] = $2; next} {print (($1 in t) ? t[$1] : 0), NR, $0}' "$times" -
+  else
+    awk -v list="$slowest" 'BEGIN {n = split(list, s, " "); for (i = 1; i <= n; i++) rank[s[i]] = n - i + 1}
+      {print (($1 in rank) ? rank[$1] : 0), NR, $0}'
+  fi | sort -k1,1nr -k2,2n | cut -d' ' -f3-
 }
 
 tests() {
@@ -120,10 +146,11 @@ tests() {
     return
   fi
   mkdir -p "$build/logs" "$dat"
-  export -f run_one
+  export -f run_one ldsp_with_core ldsp_with_token
   export tbdir build dat root
   sed 's/[[:space:]]*#.*//;/^$/d' "$root/dv/tests/ldsp_tests.list" | awk '{print $1, ($2 == "" ? 1 : $2)}' \
-    | xargs -P "$jobs" -n 2 bash -c 'run_one "$0" "$1"' > "$results/top.raw"
+    | ordered | xargs -P "$jobs" -n 2 bash -c 'ldsp_with_core run_one "$0" "$1"' > "$results/top.raw"
+  awk '{print $2, $5}' "$results/top.raw" | sort -k2,2nr > "$build/logs/test_times.txt"
   record "$results/top.raw" "$results/top.txt"
 }
 

@@ -5,6 +5,7 @@
 if command -v ccache > /dev/null; then
   export OBJCACHE=$root/dv/scripts/objcache.sh CCACHE_NOHASHDIR=1
   export CCACHE_DIR=${CCACHE_DIR:-$(realpath -m "${BUILD:-build}")/ccache}
+  export CCACHE_MAXSIZE=${CCACHE_MAXSIZE:-1G}
 fi
 
 # The test process of the top-level testbench is about 18 MB of C++, which takes
@@ -45,4 +46,29 @@ ldsp_build_tb() {  # OUT JOBS
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
     --x-initial unique --x-assign unique -O2 -j "$jobs" $(ldsp_verilator_flags top) \
     --top-module ldsp_tb -f rtl/ldsp_core.f -f dv/ldsp_tb.f "${extra[@]}" -Mdir "$out" -o Vldsp_tb
+}
+
+# CORE TOKENS
+# ci.sh runs the tests, the proofs and the mutants side by side and passes a
+# pipe of one token per core in LDSP_TOKENS. Every run holds a token, so the
+# machine is never oversubscribed and no wall-clock limit is spent waiting for
+# a core. Without the pipe the command runs at once.
+ldsp_with_token() {  # pipe command...
+  local pipe=$1 fd token status
+  shift
+  if [ -z "$pipe" ] || [ ! -p "$pipe" ]; then
+    "$@"
+    return
+  fi
+  exec {fd}<> "$pipe"
+  read -r -n 1 -u "$fd" token
+  "$@"
+  status=$?
+  printf '%s' "${token:-x}" >&"$fd"
+  exec {fd}>&-
+  return $status
+}
+
+ldsp_with_core() {  # command...
+  ldsp_with_token "${LDSP_TOKENS:-}" "$@"
 }
