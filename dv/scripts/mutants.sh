@@ -282,9 +282,10 @@ run() {
     esac
   done < <(/usr/bin/python3 -c "$helper" missing "$table" "$root")
 
-  # Top-level rows and proofs first, then the MAC testbench, because they take longest
+  # The MAC testbench first, then the top-level rows and proofs, because they
+  # take longest. A MAC copy spends minutes in Verilator alone.
   order=$(awk -F'\t' -v only=" $* " '/^[0-9]/ && $10 ~ /^(joined|equivalent)$/ && (only == "  " || index(only, " " $1 " ")) {
-            print ($9 !~ /^dv\/unit/ || $10 == "equivalent") ? 0 : ($9 ~ /vmac/ ? 1 : 2), $1 }' "$table" \
+            print $9 ~ /vmac/ ? 0 : (($9 !~ /^dv\/unit/ || $10 == "equivalent") ? 1 : 2), $1 }' "$table" \
     | sort -s -k1,1n | cut -d' ' -f2)
 
   SECONDS=0

@@ -107,8 +107,15 @@ branch and cover-point coverage of `rtl/` over the same tests, report in
 of each step and ends with a line `N passed, N failed`. In CI every test runs
 once with coverage instrumentation, and the coverage step only merges the data
 of those runs. The top-level testbench builds and the proofs run beside lint,
-elaboration and the unit tests, and the mutant copies take the unchanged objects
-of the test builds from the object cache. The tools are
+elaboration and the unit tests, and the mutants run beside the top-level tests
+as soon as that testbench is built. Every simulation and mutant build holds
+one token of a pipe that has one token per core, and the proofs hold two, so
+the steps share the machine without oversubscribing it. The mutant copies take the unchanged
+objects of the test builds from the object cache (ccache, bounded to 1 GB), and
+every object folder and mutant copy is deleted once its runs are done, keeping
+only the logs. `make ci` stops at once when less than 4 GB is free under the
+build folder, and prints the free space at the start and the peak size of the
+build folder with the step times. The tools are
 Verilator 5.052 with `verilator_coverage`, lcov, slang, Yosys with
 `read_slang`, SymbiYosys with yices and ABC, eqy, Icarus Verilog, rsync,
 ccache and Python 3 with NumPy. `.ci/run` installs the Debian packages of any
