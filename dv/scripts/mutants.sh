@@ -5,7 +5,9 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 build=$(realpath -m "${BUILD:-build}")
 jobs=${JOBS:-$(($(nproc) / 2))}
-limit=${MUTANT_TIMEOUT:-900}
+# On a machine at a load average of about 19, a top-level copy with many changed
+# objects took over 900 s to build.
+limit=${MUTANT_TIMEOUT:-1800}
 # shellcheck source=dv/scripts/sim_env.sh
 . "$root/dv/scripts/sim_env.sh"
 

@@ -11,6 +11,10 @@ jobs=${JOBS:-2}
 results=$build/results
 dat=$build/coverage/dat
 known_list=$root/dv/tests/known_fail.list
+# Wall-clock limits of a run. A unit testbench builds in the same command. On
+# a machine at a load average of about 19, the MAC testbench and vec_readout
+# (about 400 s of CPU) both passed 900 s.
+limit=${TEST_TIMEOUT:-1800}
 # shellcheck source=dv/scripts/sim_env.sh
 . "$root/dv/scripts/sim_env.sh"
 mkdir -p "$results"
@@ -47,7 +51,7 @@ run_unit() {
   rm -f "$work/coverage.dat" "$dat/unit_$unit.dat"
   if [ -f "$dir/run.sh" ]; then
     (cd "$work" && LDSP_VERILATOR_FLAGS=$(ldsp_verilator_flags "$unit") \
-      timeout 900 bash "$dir/run.sh" "$work") > "$log" 2>&1
+      timeout "$limit" bash "$dir/run.sh" "$work") > "$log" 2>&1
     rc=$?
   else
     rc=127
@@ -70,7 +74,7 @@ run_unit() {
 units() {
   mkdir -p "$build/unit" "$dat"
   export -f run_unit ldsp_verilator_flags ldsp_with_core ldsp_with_token
-  export build dat ldsp_cover_waivers ldsp_uncovered_units
+  export build dat limit ldsp_cover_waivers ldsp_uncovered_units
   # longest builds first
   local dirs=() dir
   for dir in vmac iss lsu; do
@@ -112,7 +116,7 @@ run_one() {
     rm -f "$dat/top_$name.dat"
     cover=(+verilator+coverage+file+"$dat/top_$name.dat")
   fi
-  (cd "$root" && timeout 900 "$tbdir/Vldsp_tb" +TEST="$name" +verilator+seed+"$seed" \
+  (cd "$root" && timeout "$limit" "$tbdir/Vldsp_tb" +TEST="$name" +verilator+seed+"$seed" \
     +verilator+rand+reset+2 +sram_seed="$seed" "${cover[@]}") > "$build/logs/$name.log" 2>&1
   rc=$?
   if [ $rc -eq 0 ] && grep -q "TEST $name PASS" "$build/logs/$name.log"; then
@@ -147,7 +151,7 @@ tests() {
   fi
   mkdir -p "$build/logs" "$dat"
   export -f run_one ldsp_with_core ldsp_with_token
-  export tbdir build dat root
+  export tbdir build dat root limit
   sed 's/[[:space:]]*#.*//;/^$/d' "$root/dv/tests/ldsp_tests.list" | awk '{print $1, ($2 == "" ? 1 : $2)}' \
     | ordered | xargs -P "$jobs" -n 2 bash -c 'ldsp_with_core run_one "$0" "$1"' > "$results/top.raw"
   awk '{print $2, $5}' "$results/top.raw" | sort -k2,2nr > "$build/logs/test_times.txt"
