@@ -35,11 +35,20 @@ Targets not met or not measured
   not been repeated on the fixed design.
 - The gate-level check that the synthesized netlist leaves reset with every
   control output known has not been run.
-- ``make ci`` takes longer than the half hour it aims at. On a clean clone
-  with light other load it passed in 1,952 s (32.5 min). The mutants took
-  1,078 s of that, and row 25 alone 739 s, because its unit testbench ran
-  to its watchdog. The row now runs a top-level load test first, which has
-  not been timed in a full run.
+- ``make ci`` has not passed within the half hour it aims at. On a clean
+  clone of commit 25518b4, with the machine shared by other work (median
+  one-minute load average 19.6 on 8 cores), it ran for 3,041 s and failed.
+  The MAC unit testbench, vec_readout and the build of mutant row 09's copy
+  each passed the 900 s wall-clock limit of that commit, and the coverage
+  step failed without vec_readout's data. The top-level testbench build took
+  975 s, the unit tests 901 s, the proofs 1,240 s on two cores, and the
+  top-level tests and the mutants 2,012 s and 2,066 s beside each other. The
+  build folder peaked at 1,840 MB. The limits of the unit and top-level runs
+  and of the mutant steps are 1,800 s since, which has not been run in a full
+  ``make ci``.
+  A core token stands for one core, but a unit testbench build runs two
+  compiler processes and a mutant copy of the top-level testbench four, so
+  the machine is still oversubscribed while they build.
   The top-level testbench's test process is about 18 MB of generated C++,
   because Verilator inlines every task call of the tests, so its C++ is
   compiled without optimization and its one file is the longest part of

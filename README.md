@@ -171,13 +171,17 @@ with it. Targets are the specification's.
 | Setup slack at the slow corner, 64 MHz, after global placement | not negative | -26.68 ns, TNS -293,991 ns after the first round of timing changes (was -38.29 ns). The second round was not placed (`doc/timing.rst`) | `make pnr-place-timing` |
 | Store-buffer flags on the SG13G2 netlist | three flops per bit, one upset masked | 84 flops, all six upsets masked | `make tmr-netlist` |
 
-`make ci` through `.ci/run` on a clean clone of the commit before this one
-(which only reorders mutant row 25's tests and updates the documents), at
-`JOBS=8` on this 8-core machine with light other load, passed in 1,952 s
-(32.5 min), with 319 checks passed and one listed known failure (mutant row
-37). The steps took 11 s for Verilator lint, 2 s for slang and 22 s for
-elaboration, 370 s for the top-level testbench build beside 369 s of unit
-testbenches and 346 s of proofs, 445 s for the instrumented top-level tests,
-25 s for the coverage merge and 1,078 s for the mutants, whose longest row
-(25, 739 s) ran its unit testbench to the watchdog. That is past the half
-hour that CI aims at (`doc/known_issues.rst`).
+`make ci` through `.ci/run`, on a clean clone of commit 25518b4 with an empty
+home folder and `JOBS=8` on this 8-core machine, ran for 3,041 s (50.7 min)
+and failed. Other work shared the machine, and the one-minute load average,
+sampled every 30 s, had a median of 19.6 (6.1 to 23.9, the run's own processes
+included). The run started with 76,144 MB free, and the build folder peaked at
+1,840 MB (sampled every 10 s). The steps took 99 s for Verilator lint, 13 s for
+slang and 133 s for elaboration, beside 975 s for the top-level testbench
+build, 901 s of unit testbenches and 1,240 s of proofs on two cores. The
+instrumented top-level tests then took 2,012 s beside 2,066 s of mutants, and
+the coverage merge 24 s. Of the checks, 315 passed and mutant row 37 failed as
+listed. Three runs passed the 900 s wall-clock limit of that commit (the MAC
+unit testbench, vec_readout and the build of mutant row 09's copy), and the
+coverage step failed for want of vec_readout's data. The limits are 1,800 s
+since, which no full run has used yet (`doc/known_issues.rst`).
