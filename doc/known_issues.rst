@@ -45,7 +45,8 @@ Targets not met or not measured
   top-level tests and the mutants 2,012 s and 2,066 s beside each other. The
   build folder peaked at 1,840 MB. The limits of the unit and top-level runs
   and of the mutant steps are 1,800 s since, which has not been run in a full
-  ``make ci``.
+  ``make ci``. Row 09 alone, at a load average of about 8, was killed in
+  228 s (``dv/scripts/mutants.sh run 09``).
   A core token stands for one core, but a unit testbench build runs two
   compiler processes and a mutant copy of the top-level testbench four, so
   the machine is still oversubscribed while they build.

@@ -184,4 +184,6 @@ the coverage merge 24 s. Of the checks, 315 passed and mutant row 37 failed as
 listed. Three runs passed the 900 s wall-clock limit of that commit (the MAC
 unit testbench, vec_readout and the build of mutant row 09's copy), and the
 coverage step failed for want of vec_readout's data. The limits are 1,800 s
-since, which no full run has used yet (`doc/known_issues.rst`).
+since, which no full run has used yet (`doc/known_issues.rst`). Row 09 alone
+(`dv/scripts/mutants.sh run 09`, on the same machine at a load average of about
+8 and with the cache of that run) was killed by `scalar_alu` in 228 s.
