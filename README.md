@@ -107,8 +107,15 @@ branch and cover-point coverage of `rtl/` over the same tests, report in
 of each step and ends with a line `N passed, N failed`. In CI every test runs
 once with coverage instrumentation, and the coverage step only merges the data
 of those runs. The top-level testbench builds and the proofs run beside lint,
-elaboration and the unit tests, and the mutant copies take the unchanged objects
-of the test builds from the object cache. The tools are
+elaboration and the unit tests, and the mutants run beside the top-level tests
+as soon as that testbench is built. Every simulation and mutant build holds
+one token of a pipe that has one token per core, and the proofs hold two, so
+the steps share the machine without oversubscribing it. The mutant copies take the unchanged
+objects of the test builds from the object cache (ccache, bounded to 1 GB), and
+every object folder and mutant copy is deleted once its runs are done, keeping
+only the logs. `make ci` stops at once when less than 4 GB is free under the
+build folder, and prints the free space at the start and the peak size of the
+build folder with the step times. The tools are
 Verilator 5.052 with `verilator_coverage`, lcov, slang, Yosys with
 `read_slang`, SymbiYosys with yices and ABC, eqy, Icarus Verilog, rsync,
 ccache and Python 3 with NumPy. `.ci/run` installs the Debian packages of any
@@ -167,13 +174,19 @@ with it. Targets are the specification's.
 | One top-level test on the SG13G2 netlist | passes | `kernel_dot`, `kernel_fir` and `kernel_fft` pass on the flattened netlist in Verilator, in 21,421, 24,798 and 21,120 cycles, the same counts as the same harness on the RTL, with the data TCM read over AXI and compared against NumPy and the model | `make gate-sim` |
 | Store-buffer flags on the SG13G2 netlist | three flops per bit, one upset masked | 84 flops, all six upsets masked | `make tmr-netlist` |
 
-`make ci` through `.ci/run` on a clean clone of the commit before this one
-(which only reorders mutant row 25's tests and updates the documents), at
-`JOBS=8` on this 8-core machine with light other load, passed in 1,952 s
-(32.5 min), with 319 checks passed and one listed known failure (mutant row
-37). The steps took 11 s for Verilator lint, 2 s for slang and 22 s for
-elaboration, 370 s for the top-level testbench build beside 369 s of unit
-testbenches and 346 s of proofs, 445 s for the instrumented top-level tests,
-25 s for the coverage merge and 1,078 s for the mutants, whose longest row
-(25, 739 s) ran its unit testbench to the watchdog. That is past the half
-hour that CI aims at (`doc/known_issues.rst`).
+`make ci` through `.ci/run`, on a clean clone of commit 25518b4 with an empty
+home folder and `JOBS=8` on this 8-core machine, ran for 3,041 s (50.7 min)
+and failed. Other work shared the machine, and the one-minute load average,
+sampled every 30 s, had a median of 19.6 (6.1 to 23.9, the run's own processes
+included). The run started with 76,144 MB free, and the build folder peaked at
+1,840 MB (sampled every 10 s). The steps took 99 s for Verilator lint, 13 s for
+slang and 133 s for elaboration, beside 975 s for the top-level testbench
+build, 901 s of unit testbenches and 1,240 s of proofs on two cores. The
+instrumented top-level tests then took 2,012 s beside 2,066 s of mutants, and
+the coverage merge 24 s. Of the checks, 315 passed and mutant row 37 failed as
+listed. Three runs passed the 900 s wall-clock limit of that commit (the MAC
+unit testbench, vec_readout and the build of mutant row 09's copy), and the
+coverage step failed for want of vec_readout's data. The limits are 1,800 s
+since, which no full run has used yet (`doc/known_issues.rst`). Row 09 alone
+(`dv/scripts/mutants.sh run 09`, on the same machine at a load average of about
+8 and with the cache of that run) was killed by `scalar_alu` in 228 s.
