@@ -1,11 +1,10 @@
 // UPSET CAMPAIGN
 // One run is one kernel with one single-bit upset at a random cycle. The seed draws the
-// kernel, the array (in proportion to its bits), the word, the bit and the cycle. Register
-// files and TCM words are flipped through the backdoor while the core is halted for a moment
-// by APB, so that no read in flight races the flip and the model learns of it exactly. The
-// pipeline parity registers and control words are flipped through the backdoor while the
-// core runs. The fetch buffer and the store buffer have no backdoor here, so they take the
-// APB injection.
+// kernel, the array (in proportion to its bits), the word, the bit and the point of the run
+// at which the upset lands. Register files, accumulators and TCM words are flipped through
+// the backdoor at that clock edge while the core runs, and so are the pipeline registers
+// that parity covers and the control words. The fetch buffer and the store buffer have no
+// backdoor here, so they take the APB injection.
 localparam int CAMPAIGN_ARRAYS = 9;
 
 typedef struct {
@@ -17,19 +16,14 @@ typedef struct {
 
 campaign_array_t campaign_table[CAMPAIGN_ARRAYS];
 
-string campaign_parity[21] = '{
-    "dec_r", "iss_e1", "iss_e2", "iss_e3", "iss_c", "sc_e1", "sc_e2", "sc_e3", "sc_c", "ls_e1",
-    "ls_e2", "ls_e3", "ls_c", "vm_e1", "vm_e2", "vm_e3", "vm_c", "va_e1", "va_e2", "va_e3", "va_c"
-};
-
-// Cycles from the run request to the start of the sweep, measured on these programs.
-int campaign_length[4] = '{4100, 480, 700, 700};
 string campaign_kernel_name[4] = '{"fir", "fft", "dot", "random"};
+
+logic [7:0] campaign_image[65536];  // data TCM image of the seed, for the second run
 
 function automatic void campaign_build_table();
   campaign_table[0] = '{LDSP_ARR_PTCM, "PTCM", 4096, 72};
   campaign_table[1] = '{LDSP_ARR_FBUF, "FBUF", 8, 72};
-  campaign_table[2] = '{LDSP_ARR_PIPE, "PIPE", 21, 1};
+  campaign_table[2] = '{LDSP_ARR_PIPE, "PIPE", 1, pipe_bits()};
   campaign_table[3] = '{LDSP_ARR_SRF, "SRF", 32, 39};
   campaign_table[4] = '{LDSP_ARR_VRF, "VRF", 128, 39};
   campaign_table[5] = '{LDSP_ARR_ACC, "ACC", 64, 47};
@@ -63,26 +57,139 @@ function automatic int campaign_kernel(int kind);
   endcase
 endfunction
 
-// Halts between bundles and waits for the store buffer to drain.
-task automatic campaign_pause(output bit ended);
-  apb_write(LDSP_APB_CTRL, 32'h2);
-  wait_until_halted(2000);
-  repeat (20) @(posedge clk);
-  ended = int'(iss_pc) == kernel_halt_pc + 4 || fatal;
-endtask
-
-task automatic campaign_flip(logic [3:0] array, int word, int bit_index);
-  logic [71:0] mask = 72'h1 << bit_index;
+// RUNNING UPSETS
+// The flip of a stored word lands at a clock edge while the core runs. A bundle that read
+// the word before that edge and commits after it used the old value, so the model learns of
+// the flip only once the bundles past the read point of that array have committed. A
+// squash on the way ends the wait early, because the squashed bundles read again.
+function automatic void campaign_flip_now(logic [3:0] array, int word, logic [71:0] mask);
   case (array)
-    LDSP_ARR_PTCM: upset_ptcm(word, mask);
-    LDSP_ARR_SRF: upset_srf(word, mask[38:0]);
-    LDSP_ARR_VRF: upset_vrf(word / 8, word % 8, mask[38:0]);
-    LDSP_ARR_ACC: upset_acc(word / 16, word % 16, mask[46:0]);
+    LDSP_ARR_PTCM: write_pword(word, read_pword(word) ^ mask);
+    LDSP_ARR_SRF: flip_srf(word, mask[38:0]);
+    LDSP_ARR_VRF: flip_vrf(word, mask[38:0]);
+    LDSP_ARR_ACC: flip_acc(word, mask[46:0]);
+    default: flip_dtcm_word(word, mask[38:0]);
+  endcase
+endfunction
+
+function automatic void campaign_tell_model(logic [3:0] array, int word, logic [71:0] mask);
+  case (array)
+    LDSP_ARR_PTCM: iss_flip_pword(word, mask);
+    LDSP_ARR_SRF: iss_flip_sreg(word, mask[38:0]);
+    LDSP_ARR_VRF: iss_flip_vreg(word / 8, word % 8, mask[38:0]);
+    LDSP_ARR_ACC: iss_flip_acc(word / 16, word % 16, mask[46:0]);
+    default: iss_flip_dword(word, mask[38:0]);
+  endcase
+endfunction
+
+// Stored code word against the encoding of the model's value.
+function automatic logic [71:0] campaign_stored_diff(logic [3:0] array, int word);
+  logic [31:0] data;
+  logic [39:0] lane;
+  logic [63:0] pair;
+  case (array)
+    LDSP_ARR_PTCM: begin
+      pair = {iss_pmem[2*word+1], iss_pmem[2*word]};
+      return read_pword(word) ^ {secded_check(64, pair), pair};
+    end
+    LDSP_ARR_SRF: begin
+      data = iss_sreg[word];
+      return {33'h0, u_core.u_srf.srf_mem_q[word] ^ {secded_check(32, {32'h0, data})[6:0], data}};
+    end
+    LDSP_ARR_VRF: begin
+      data = iss_vreg[word/8][32*(word%8)+:32];
+      return {33'h0, u_core.u_vrf.vrf_mem_q[word] ^ {secded_check(32, {32'h0, data})[6:0], data}};
+    end
+    LDSP_ARR_ACC: begin
+      lane = iss_acc[word/16][40*(word%16)+:40];
+      return {25'h0, u_core.u_acc.acc_mem_q[word] ^ {secded_check(40, {24'h0, lane})[6:0], lane}};
+    end
     default: begin
-      flip_dtcm(word, mask[38:0]);
-      iss_flip_dword(word, mask[38:0]);
+      data = {iss_dmem[4*word+3], iss_dmem[4*word+2], iss_dmem[4*word+1], iss_dmem[4*word]};
+      return {33'h0, dtcm_word_now(word) ^ {secded_check(32, {32'h0, data})[6:0], data}};
     end
   endcase
+endfunction
+
+// Bundles that have passed the read point of the array. Register files are read in R, the
+// accumulators in E2 and the data TCM at the edge that ends E1. Program words are checked
+// in D, and the flip waits until no fetched copy of its line is left ahead of D.
+function automatic int campaign_past_read(logic [3:0] array);
+  int past = int'(u_core.iss_v_c) + int'(u_core.iss_v_e3);
+  if (array == LDSP_ARR_ACC) return past;
+  past += int'(u_core.iss_v_e2);
+  if (array == LDSP_ARR_DTCM) return past;
+  past += int'(u_core.iss_v_e1);
+  if (array == LDSP_ARR_PTCM) past += int'(u_core.dec_v_r);
+  return past;
+endfunction
+
+function automatic int campaign_squashes();
+  return iss_traps + iss_irqs + iss_refetches + iss_replay_marks + iss_halt_cycle.size();
+endfunction
+
+// A program line sits in a fetch-buffer entry or is captured into one at the next edge.
+function automatic bit campaign_line_held(int line);
+  logic [2:0] head = u_core.u_fetch.u_buf.head_q;
+  logic [2:0] tail = u_core.u_fetch.u_buf.tail_q;
+  logic [10:0] want = 11'(line);
+  logic [10:0] held;
+  logic [10:0] captured = u_core.u_fetch.u_buf.fe_cap_line;
+  if (u_core.u_fetch.u_buf.fe_cap0 && captured == want) return 1;
+  if (u_core.u_fetch.u_buf.fe_cap1 && captured + 11'd1 == want) return 1;
+  /* verilator unroll_disable */
+  for (logic [2:0] entry = head; entry != tail; entry++) begin
+    case (entry[1:0])
+      2'd0: held = u_core.u_fetch.u_buf.g_entry[0].line_q;
+      2'd1: held = u_core.u_fetch.u_buf.g_entry[1].line_q;
+      2'd2: held = u_core.u_fetch.u_buf.g_entry[2].line_q;
+      default: held = u_core.u_fetch.u_buf.g_entry[3].line_q;
+    endcase
+    if (held == want) return 1;
+  end
+  return 0;
+endfunction
+
+// One flip of a stored word at this edge. The stored word is then compared with the model
+// at the boundary: still flipped, the model takes the flip; already rewritten, the upset was
+// overwritten in flight. A data TCM word can differ by more while a committed store to it
+// waits in the store buffer, so that case waits for the drain.
+task automatic campaign_upset_running(logic [3:0] array, int word, int bit_index,
+                                      output int deferred);
+  logic [71:0] mask = 72'h1 << bit_index;
+  logic [71:0] diff;
+  int boundary;
+  int squashes;
+  int waited = 0;
+  deferred = 0;
+  #1;
+  while (array == LDSP_ARR_PTCM && !halted && campaign_line_held(word / 2) && deferred < 5000)
+  begin
+    @(posedge clk);
+    #1;
+    deferred++;
+  end
+  campaign_flip_now(array, word, mask);
+  if (halted) begin
+    campaign_tell_model(array, word, mask);
+    return;
+  end
+
+  boundary = iss_commits + campaign_past_read(array);
+  squashes = campaign_squashes();
+  while (iss_commits < boundary && campaign_squashes() == squashes && !halted) begin
+    @(posedge clk);
+    #1;
+  end
+  diff = campaign_stored_diff(array, word);
+  while (diff != mask && diff != 0 && waited < 1000) begin
+    @(posedge clk);
+    #1;
+    waited++;
+    diff = campaign_stored_diff(array, word);
+  end
+  if (diff == mask) campaign_tell_model(array, word, mask);
+  else if (diff != 0) fail($sformatf("stored word differs from the model by %0h after the upset", diff));
 endtask
 
 // Ends a TCM upset that no read found with one scrubber pass over that TCM on every tenth
@@ -128,17 +235,42 @@ task automatic campaign_scrub(logic [3:0] array, int word, bit by_scrubber, outp
   end
 endtask
 
-// One upset at a given place and cycle, on the program and data of the seed.
-task automatic campaign_run(int seed, int kind, int pick, int word, int bit_index, int at_cycle);
+// Loads the seed's program and data and starts the core. The data TCM image is kept, so
+// that the same program can run a second time from the same state.
+task automatic campaign_launch(bit first);
+  if (first) begin
+    /* verilator unroll_disable */
+    for (int a = 0; a < 65536; a++) campaign_image[a] = iss_dmem[a];
+  end else begin
+    /* verilator unroll_disable */
+    for (int a = 0; a < 65536; a++) iss_dmem[a] = campaign_image[a];
+  end
+  reset_core();
+  load_program();
+  load_data();
+  clear_trace();
+  inject_tell_model = 1;
+  iss_check_on = 1;
+  start_core();
+endtask
+
+// One upset at a given place and point of the run, on the program and data of the seed.
+// The program first runs once without an upset, which gives the length of the run. The
+// upset cycle is then the drawn share of that length, or a given cycle for a named case.
+task automatic campaign_run(int seed, int kind, int pick, int word, int bit_index,
+                            int at_cycle, int share);
   int kernel = campaign_kernel(kind);
   logic [3:0] array = campaign_table[pick].array;
   int limit;
+  int deferred = 0;
   bit ended = 0;
   bit hang = 0;
   bit found = 0;
   bit read_in_run = 0;
   bit late = 0;
   int data_errors = 0;
+  int field;
+  int field_bit;
   logic [31:0] count;
   logic [31:0] trec;
   string location;
@@ -146,6 +278,7 @@ task automatic campaign_run(int seed, int kind, int pick, int word, int bit_inde
   longint started;
   longint run_start;
   longint run_cycles;
+  longint length;
 
   case (array)
     LDSP_ARR_VRF: location = $sformatf("v%0d.granule%0d", word / 8, word % 8);
@@ -155,19 +288,34 @@ task automatic campaign_run(int seed, int kind, int pick, int word, int bit_inde
     LDSP_ARR_DTCM: location = $sformatf("%04h", 4 * word);
     LDSP_ARR_STBUF: location = $sformatf("entry%0d.field%0d", word / 10, word % 10);
     LDSP_ARR_FBUF: location = $sformatf("entry%0d.word%0d", word / 2, word % 2);
-    LDSP_ARR_PIPE: location = campaign_parity[word];
+    LDSP_ARR_PIPE: begin
+      pipe_locate(bit_index, field, field_bit);
+      location = $sformatf("%s.%s[%0d]", pipe_fields[field].register, pipe_fields[field].field,
+                           field_bit);
+    end
     default: location = $sformatf("word%0d", word);
   endcase
   max_cycles = 400000;
 
+  // run without an upset for the length
+  prepare_memories(seed);
+  build_kernel(kernel, 500, 5);
+  campaign_launch(1);
+  started = cycle;
+  while (!halted && cycle - started < 200000) @(posedge clk);
+  length = cycle - started;
+  check(halted, "core did not halt in the run without an upset");
+  check(iss_check_errors == 0, "run without an upset differs from the model");
+  if (at_cycle < 0) at_cycle = 20 + int'(longint'(share) * (length - 20) / 1_000_000);
+
   // run up to the upset
-  kernel_run_start(kernel, seed, 500, 5);
+  campaign_launch(0);
   started = cycle;
   run_start = cycle;
   while (cycle - started < at_cycle && !halted) @(posedge clk);
   late = halted;
   case (array)
-    LDSP_ARR_PIPE: upset_parity(campaign_parity[word]);
+    LDSP_ARR_PIPE: upset_pipe(bit_index);
     LDSP_ARR_CTRL: begin
       #1;
       upset_ctrl(word, 39'h1 << bit_index);
@@ -175,15 +323,13 @@ task automatic campaign_run(int seed, int kind, int pick, int word, int bit_inde
     LDSP_ARR_FBUF: inject_arm(array, word, 72'h1 << bit_index);
     LDSP_ARR_STBUF: inject_arm(array, (word / 10) * 16 + word % 10, 72'h1 << bit_index);
     default: begin
-      campaign_pause(ended);
-      campaign_flip(array, word, bit_index);
-      if (!ended) start_core();
-      late = late || ended;
+      campaign_upset_running(array, word, bit_index, deferred);
+      late = late || (deferred != 0 && halted);
     end
   endcase
 
   // end of the run, with a watchdog on the core
-  limit = 20 * campaign_length[kind] + 20000;
+  limit = 20 * int'(length) + 20000;
   started = cycle;
   while (!halted && cycle - started < limit) @(posedge clk);
   hang = !halted;
@@ -258,22 +404,25 @@ task automatic campaign_run(int seed, int kind, int pick, int word, int bit_inde
   else if (found) outcome = "swept";
   else if (late && array != LDSP_ARR_PTCM && array != LDSP_ARR_DTCM) outcome = "late";
   else outcome = "overwritten";
-  $display("CAMPAIGN seed=%0d kernel=%s array=%s location=%s bit=%0d cycle=%0d run=%0d class=%s",
-           seed, campaign_kernel_name[kind], campaign_table[pick].name, location, bit_index,
-           at_cycle, run_cycles, outcome);
+  location = $sformatf("CAMPAIGN seed=%0d kernel=%s array=%s location=%s bit=%0d", seed,
+                       campaign_kernel_name[kind], campaign_table[pick].name, location,
+                       (array == LDSP_ARR_PIPE) ? field_bit : bit_index);
+  $display("%s cycle=%0d flip=%0d length=%0d run=%0d class=%s", location, at_cycle,
+           at_cycle + deferred, length, run_cycles, outcome);
   if (outcome == "hang") fail("core did not halt after the upset");
   inject_tell_model = 0;
 endtask
 
-// The seed draws the kernel, the array, the word, the bit and the cycle, in this order.
+// The seed draws the kernel, the array, the word, the bit and the point of the run in
+// millionths of its length, in this order.
 task automatic campaign_draw(int seed, output int kind, output int pick, output int word,
-                             output int bit_index, output int at_cycle);
+                             output int bit_index, output int share);
   void'($urandom(seed * 104729 + 17));
   kind = $urandom_range(3);
   pick = campaign_draw_array($test$plusargs("CAMPAIGN_EVEN"));
   word = $urandom_range(campaign_table[pick].words - 1);
   bit_index = $urandom_range(campaign_table[pick].width - 1);
-  at_cycle = $urandom_range(20, campaign_length[kind]);
+  share = $urandom_range(999_999);
 endtask
 
 // CAMPAIGN FINDINGS
@@ -301,7 +450,8 @@ task automatic campaign_test(input string name, output bit known);
   int pick;
   int word;
   int bit_index;
-  int at_cycle;
+  int at_cycle = -1;
+  int share = 0;
   campaign_build_table();
   known = 0;
   foreach (campaign_cases[i])
@@ -317,7 +467,7 @@ task automatic campaign_test(input string name, output bit known);
   if (!known && name.len() >= 11 && name.substr(0, 9) == "campaign_s") begin
     seed = name.substr(10, name.len() - 1).atoi();
     known = seed > 0;
-    if (known) campaign_draw(seed, kind, pick, word, bit_index, at_cycle);
+    if (known) campaign_draw(seed, kind, pick, word, bit_index, share);
   end
-  if (known) campaign_run(seed, kind, pick, word, bit_index, at_cycle);
+  if (known) campaign_run(seed, kind, pick, word, bit_index, at_cycle, share);
 endtask
