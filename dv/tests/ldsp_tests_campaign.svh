@@ -425,8 +425,9 @@ task automatic campaign_draw(int seed, output int kind, output int pick, output 
   share = $urandom_range(999_999);
 endtask
 
-// CAMPAIGN FINDINGS
-// A failing seed of the full campaign is kept as a named test with its draw spelled out.
+// NAMED CASES
+// A failing seed of a full campaign is kept as a named test with its draw spelled out, and
+// so are upsets placed on a read or a write in flight during the FIR loop.
 typedef struct {
   string name;
   int seed;
@@ -441,7 +442,15 @@ campaign_case_t campaign_cases[$] = '{
     // flip in the slot field of a sweep store's only syllable
     '{"campaign_fetch_slot", 5308, 2, 0, 89, 30, 653},
     // flip in an even accumulator lane ahead of a CMULR, which overwrites it
-    '{"campaign_acc_lane", 7552, 3, 5, 58, 17, 636}
+    '{"campaign_acc_lane", 7552, 3, 5, 58, 17, 636},
+    // loop-body program word while its line is in the fetch buffer, so the flip waits
+    '{"campaign_race_fetch", 1, 0, 0, 12, 5, 1784},
+    // r9, a load pointer that a bundle in flight reads and post-modifies
+    '{"campaign_race_pointer", 1, 0, 3, 9, 3, 1788},
+    // v14 granule 3, FIR taps read by the loop body in flight
+    '{"campaign_race_taps", 1, 0, 4, 115, 7, 1790},
+    // output word with its committed store still in the store buffer
+    '{"campaign_race_drain", 1, 0, 6, 2257, 9, 1791}
 };
 
 task automatic campaign_test(input string name, output bit known);
