@@ -42,8 +42,8 @@ Status
      - FIR MAC-slot use, DMA wait and throughput, branch penalty, issue
        rate and the cost of a correctable error on each kind of read
    * - Upset campaign
-     - 10,000 runs by ``make campaign`` outside CI, and 100 fixed seeds in
-       ``make test``
+     - 10,000 runs by ``make campaign`` outside CI, and 100 fixed seeds and
+       six named cases in ``make test``
    * - Murphi models
      - ``model/ldsp_bankword.m`` and ``model/ldsp_pipeline.m``, run by
        ``make model`` outside CI
@@ -614,8 +614,10 @@ Upset campaign
 
 Each run (test ``campaign_s<seed>``) runs the FIR, the radix-4 FFT, the dot
 products or a random program, and flips one bit at a random cycle. The seed
-draws the kernel, the array, the word, the bit and the cycle. The array is
-drawn in proportion to its bits:
+draws the kernel, the array, the word, the bit and the point of the run, in
+this order. The run is first made once without an upset, which gives its
+length from the start to the halt, and the upset cycle is then drawn from 20
+to that length. The array is drawn in proportion to its bits:
 
 .. list-table::
    :header-rows: 1
@@ -630,12 +632,12 @@ drawn in proportion to its bits:
      - 16 banks of 1,024
      - 39
      - 638,976
-     - 67.43 %
+     - 67.34 %
    * - PTCM
      - 4,096
      - 72
      - 294,912
-     - 31.12 %
+     - 31.08 %
    * - VRF
      - 16 registers of 8 granules
      - 39
@@ -651,6 +653,11 @@ drawn in proportion to its bits:
      - 47
      - 3,008
      - 0.32 %
+   * - PIPE
+     - 24 parity-covered registers (below)
+     - 1 to 363
+     - 1,372
+     - 0.14 %
    * - SRF
      - 32
      - 39
@@ -666,42 +673,102 @@ drawn in proportion to its bits:
      - 72
      - 576
      - 0.06 %
-   * - PIPE
-     - 21 parity registers
-     - 1
-     - 21
-     - 0.002 %
 
-The specification gives no width for the registers that parity covers or for
-the store-buffer address and mask word, so a PIPE upset counts as one bit per
-register and the address and mask word as 39 bits. The cycle is drawn from 20
-to the length of the kernel up to its closing sweep: 4,100 cycles for the
-FIR, 480 for the FFT and 700 for the dot products and the random programs.
+The specification gives no width for the store-buffer address and mask
+word, so it counts as 39 bits. The draw stays proportional for the store
+buffer, although most of its bits belong to entries that are empty or to
+data words past an entry's count at any given cycle. Most STBUF runs
+therefore end overwritten, and the campaign exercises the correction of a
+drained entry only in a few runs. The directed replay and injection tests
+cover that correction with a full buffer.
+
+A PIPE register is every flop under one parity bit or one compare,
+including the parity flop, with the widths of the declarations. The stage
+valid flags are not part of these registers and are not flipped. The top bit
+of the D to R register is its valid flag, so it is left out as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Register
+     - Fields
+     - Bits
+   * - ``dec_r``
+     - ``bus_q`` without its valid bit, ``target_q``, ``dec_par_q``
+     - 363
+   * - ``iss_e1`` to ``iss_c``
+     - ``ctl_<stage>`` of issue and its parity bit
+     - 81 each
+   * - ``sc_e1`` to ``sc_c``
+     - ``ctl_<stage>`` of the SB slot and its parity bit
+     - 67 each
+   * - ``ls_e1``
+     - ``ls_syl_e1``, ``ls_e1_par_q``
+     - 30
+   * - ``ls_e1_fields``
+     - the registered address fields of E1 and ``ls_e1_fields_par_q``
+     - 111
+   * - ``ls_e1_overlap``
+     - ``ls_overlap_e1``, ``ls_e1_overlap_par_q``
+     - 9
+   * - ``ls_e1_ptr``
+     - ``ls_ptr_e1`` and its complement ``ls_ptr_copy_e1``
+     - 64
+   * - ``ls_e2`` to ``ls_c``
+     - op, target register, pointer write and index, parity bit
+     - 16 each
+   * - ``vm_e1``, ``va_e1``
+     - ``slot_syl_e1`` and its parity bit
+     - 30 each
+   * - ``vm_e2``, ``vm_e3``, ``vm_c``
+     - control word, forward tag (E3), accumulator and read-out write
+       fields (C), parity bit
+     - 22, 26, 9
+   * - ``va_e2``, ``va_e3``, ``va_c``
+     - control word (E2), write enables and indices (E3, C), parity bit
+     - 14, 12, 12
+
+The upsets use the backdoor tasks of ``dv/tb/ldsp_upset.svh`` and land just
+after the rising edge of the drawn cycle while the core runs:
+
+* A register, accumulator or TCM upset flips one flop bit or one bit of the
+  SRAM model's word. A bundle that read the word before that edge and
+  commits after it used the old value, so the model is told of the flip
+  only after every bundle past the array's read point has committed: R for
+  the register files, E2 for the accumulators and the end of E1 for the data
+  TCM. Any squash on the way ends this wait, because the squashed bundles
+  read again. The stored word is then compared with the model's encoding.
+  If it still holds the flip, the model takes it. If a write replaced it in
+  flight, the model is not told and the run is overwritten. A data TCM word
+  with a committed store still in the store buffer waits for the drain.
+* A program word is checked in D, from the fetch buffer. The flip waits
+  while its line sits in the fetch buffer or is being captured into it, so
+  that no old copy is left ahead of D, and the model is told once the
+  bundles in R to C have committed. The printed ``flip`` cycle includes this
+  wait.
+* A PIPE upset waits for a cycle in which its stage holds a bundle and then
+  flips the drawn bit. A flip in a slot register whose bundle has no
+  operation in that slot reaches no check, changes nothing and logs nothing.
+* A control word is flipped in the drawn cycle.
+* The fetch buffer and the store buffer are reached through the APB
+  injection, because the testbench has no backdoor path into them.
+
+For the register files and the TCMs the class follows from the model, and
+from TREC, ELOG and every ERRCNT read over APB against the model. The model
+is not told of a PIPE, CTRL, FBUF or STBUF upset, so there the design's own
+counter decides whether the upset was found. It must then hold at most one
+event, logged under the right array with UE clear, with every other counter
+and TREC as the model predicts. A control word upset must always be logged,
+because every committed control word is checked in every cycle. A parity
+upset refetches once for each event, a fetch-buffer upset replays at most
+once, and no other upset replays or refetches. For the register files and
+TCMs a run may replay at most once and never refetches.
 
 Every program ends with a sweep that stores every scalar and vector register
 and reads out every accumulator. A TCM word that nothing read by then is read
 once more, by a scrubber pass on every tenth seed and by a DMA read on the
 others, so every upset is either read or overwritten.
-
-The upsets use the backdoor tasks of ``dv/tb/ldsp_upset.svh``. Register
-files and TCM words are flipped while the core is halted for a moment by
-CTRL.HALT and its store buffer has drained, so no read in flight races the
-flip and the model is told of it exactly. Parity registers and control words
-are flipped while the core runs. The fetch buffer and the store buffer are
-reached through the APB injection instead, because the testbench has no
-backdoor path into them.
-
-For the register files and the TCMs the class follows from the model, which
-is told of the flip, and from TREC, ELOG and every ERRCNT read over APB
-against the model. The model is not told of a PIPE, CTRL, FBUF or STBUF
-upset, so there the design's own counter decides whether the upset was found.
-It must then hold at most one event, logged under the right array with UE
-clear, with every other counter and TREC as the model predicts. A control
-word upset must always be logged, because every committed control word is
-checked in every cycle. A parity upset refetches once for each event, a
-fetch-buffer upset replays at most once, and no other upset replays or
-refetches. For the register files and TCMs a run may replay at most once and
-never refetches.
 
 A run is classed as:
 
@@ -730,17 +797,27 @@ parallel and prints the counts per array. The test coroutines in that build
 hold every inlined test task and are compiled without optimization, and the
 design, checkers and model with -O2. Seeds 1 to 100 are in ``make test``.
 A seed that fails is kept there as a named test with its draw spelled out
-(``campaign_fetch_slot`` and ``campaign_acc_lane``).
+(``campaign_fetch_slot`` and ``campaign_acc_lane``). Four more named tests
+place an upset on a read or a write in flight during the FIR loop: a program
+word whose line is in the fetch buffer (``campaign_race_fetch``), a pointer
+that a bundle in flight reads and post-modifies (``campaign_race_pointer``),
+taps that the loop body in flight reads (``campaign_race_taps``) and an
+output word whose committed store has not drained (``campaign_race_drain``).
+
+Results
+~~~~~~~
 
 We ran seeds 1 to 10,000 with ``make campaign RUNS=10000 FIRST=1 JOBS=3`` on
-revision ed20337, which is d609175 with the campaign script and test as
-described here. The runs took 85 minutes at three in parallel. The draw gave
-each array its share of the runs within the expected spread, and no run hit
-a parity register.
+revision 6b7ba8c, with the campaign harness as it stood there and before the
+changes described above. That harness flipped register files and TCM words
+while the core was halted between bundles, drew the upset cycle of a random
+program from its first 700 cycles, and inverted the parity flop of a PIPE
+register, weighting each of its 21 registers as one bit, so no run hit a
+PIPE register. The runs took 77 minutes at three in parallel.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 10 12 10 10 13 9 8 8 8
+   :widths: 12 10 12 10 10 13 9 8 8 8 8
 
    * - Array
      - Runs
@@ -748,6 +825,7 @@ a parity register.
      - Swept
      - Trapped
      - Overwritten
+     - Late
      - Silent
      - Log
      - Hang
@@ -762,14 +840,16 @@ a parity register.
      - 0
      - 0
      - 0
+     - 0
    * - PTCM
      - 3,127
-     - 168
+     - 170
      - 2,957
      - 0
      - 0
      - 0
-     - 2
+     - 0
+     - 0
      - 0
      - 0
    * - VRF
@@ -782,52 +862,25 @@ a parity register.
      - 0
      - 0
      - 0
+     - 0
+   * - STBUF
+     - 30
+     - 1
+     - 0
+     - 0
+     - 29
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
    * - ACC
      - 31
      - 28
      - 0
      - 0
-     - 2
+     - 3
      - 0
-     - 1
-     - 0
-     - 0
-   * - STBUF
-     - 30
-     - 2
-     - 0
-     - 0
-     - 28
-     - 0
-     - 0
-     - 0
-     - 0
-   * - SRF
-     - 9
-     - 8
-     - 0
-     - 0
-     - 1
-     - 0
-     - 0
-     - 0
-     - 0
-   * - CTRL
-     - 8
-     - 8
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0
-   * - FBUF
-     - 7
-     - 6
-     - 0
-     - 0
-     - 1
      - 0
      - 0
      - 0
@@ -842,34 +895,203 @@ a parity register.
      - 0
      - 0
      - 0
+     - 0
+   * - SRF
+     - 9
+     - 8
+     - 0
+     - 0
+     - 1
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - CTRL
+     - 8
+     - 8
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - FBUF
+     - 7
+     - 5
+     - 0
+     - 0
+     - 2
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
    * - All
      - 10,000
      - 356
      - 9,481
      - 0
-     - 160
+     - 163
      - 0
+     - 0
+     - 0
+     - 0
+     - 0
+
+The program read the upset word in 356 runs, and 356 of them ended
+corrected, logged and identical to the model (100.00 %). No run was trapped,
+late, silent, hung or crashed, and none ended with a log that differs from
+the model. An earlier run of the same seeds had three such log runs, which
+are kept as ``campaign_fetch_slot`` and ``campaign_acc_lane`` and pass since
+their causes were fixed.
+
+With the harness described above (revision a62ed92) we ran seeds 1 to 3,500
+with ``make campaign`` in parts: ``RUNS=600 FIRST=1``, ``RUNS=1000
+FIRST=601`` and ``RUNS=400 FIRST=1601`` with JOBS=2, then ``RUNS=500`` with
+JOBS=3 from ``FIRST=2001`` on, in steps of 500.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 10 12 10 10 13 9 8 8 8 8
+
+   * - Array
+     - Runs
+     - Corrected
+     - Swept
+     - Trapped
+     - Overwritten
+     - Late
+     - Silent
+     - Log
+     - Hang
+     - Crash
+   * - DTCM
+     - 2,382
+     - 25
+     - 2,319
+     - 0
+     - 38
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - PTCM
+     - 1,072
+     - 37
+     - 1,035
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - VRF
+     - 21
+     - 14
+     - 0
+     - 0
+     - 7
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - STBUF
+     - 9
+     - 1
+     - 0
+     - 0
+     - 8
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ACC
+     - 8
      - 3
      - 0
      - 0
+     - 5
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - PIPE
+     - 3
+     - 3
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - SRF
+     - 3
+     - 2
+     - 0
+     - 0
+     - 1
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - CTRL
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - FBUF
+     - 2
+     - 1
+     - 0
+     - 0
+     - 1
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - All
+     - 3,500
+     - 86
+     - 3,354
+     - 0
+     - 60
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
 
-No run was late. The program read the upset word in 359 runs, and 356 of
-them ended corrected, which is 99.16 % against the required 99.5 %. The three
-others ended with the right data and a log that differs from the model
-(``campaign_fetch_slot`` and ``campaign_acc_lane``). The first logged the
-slot field of the syllable before correction, and the second is a CMULR
-that replaces a flipped lane without reading it, which the model counted as
-a read. Both are fixed since, and both tests pass, but the 10,000 runs have
-not been repeated on the fixed design. Counting the words that only the closing read found as read, 9,837 of 9,840
-runs ended corrected (99.97 %). No run was silent, trapped or hung.
+The program read the upset word in 86 runs, and 86 of them ended corrected
+(100.00 %). No run was trapped, late, silent, hung or crashed, and none
+ended with a log that differs from the model. The 3 PIPE runs gave 3
+corrected and 0 overwritten, and 8 of the 9 STBUF runs were overwritten. In
+3 PTCM runs the flip waited for its line to leave the fetch buffer, by at
+most 139 cycles.
 
 Because the proportional draw leaves the small arrays with few runs, we also
-ran 600 runs drawn evenly over the arrays (``dv/scripts/campaign.sh 600 20001
-even``, seeds 20,001 to 20,600, same revision). They gave 342 corrected, 125
-swept, 132 overwritten and one log run, and none silent, trapped or hung. The
-65 PIPE runs gave 52 corrected and 13 overwritten, and 73 of the 75 STBUF runs
-were overwritten. The log run (seed 20,028) is an accumulator flip of the
-same kind as ``campaign_acc_lane``.
+ran 600 runs of this harness drawn evenly over the arrays
+(``dv/scripts/campaign.sh 600 20001 even``, seeds 20,001 to 20,600). They
+gave 318 corrected, 125 swept and 157 overwritten runs, and none trapped,
+silent, log, hung or crashed. The 65 PIPE runs gave 53 corrected and 12
+overwritten, and 74 of the 75 STBUF runs were overwritten.
 
 The store-buffer flags are triplicated in ``ldsp_tmr_reg``. The netlist
 check in ``dv/unit/tmr`` synthesizes the store buffer, confirms three
