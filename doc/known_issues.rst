@@ -24,16 +24,16 @@ Targets not met or not measured
   round. Clock tree synthesis, routing and hold repair have not been run,
   so ``make pnr`` does not pass.
 - The upset campaign with its current harness, which flips register files,
-  accumulators and TCM words while the core runs, has run 3,500 of its
-  10,000 runs (``make campaign``, seeds 1 to 3,500): the program read the
-  upset word in 86, and 86 of them ended corrected (100.00 %). No run was
+  accumulators and TCM words while the core runs, has run 6,500 of its
+  10,000 runs (``make campaign``, seeds 1 to 6,500): the program read the
+  upset word in 177, and 177 of them ended corrected (100.00 %). No run was
   trapped, late, silent, hung or crashed, and none ended with a log that
   differs from the model. The last full run, ``make campaign RUNS=10000``
-  with seeds 1 to 10,000, used the harness before these changes, which
-  flipped only while the core was halted and never hit a PIPE register.
-  There the program read the upset word in 356 runs and all of them ended
-  corrected (100 %), with no run trapped, silent, hung or with a log that
-  differs from the model.
+  with seeds 1 to 10,000, used the earlier harness, which flipped register
+  files and TCM words only while the core was halted and never hit a PIPE
+  register. There the program read the upset word in 356 runs and all of
+  them ended corrected (100 %), with no run trapped, silent, hung or with a
+  log that differs from the model.
 - The gate-level check that the synthesized netlist leaves reset with every
   control output known has not been run.
 - ``make ci`` takes longer than the half hour it aims at. On a clean clone

@@ -808,12 +808,12 @@ Results
 ~~~~~~~
 
 We ran seeds 1 to 10,000 with ``make campaign RUNS=10000 FIRST=1 JOBS=3`` on
-revision 6b7ba8c, with the campaign harness as it stood there and before the
-changes described above. That harness flipped register files and TCM words
-while the core was halted between bundles, drew the upset cycle of a random
-program from its first 700 cycles, and inverted the parity flop of a PIPE
-register, weighting each of its 21 registers as one bit, so no run hit a
-PIPE register. The runs took 77 minutes at three in parallel.
+revision 6b7ba8c, with the earlier campaign harness. That harness flipped
+register files and TCM words while the core was halted between bundles, drew
+the upset cycle of a random program from its first 700 cycles, and inverted
+the parity flop of a PIPE register, weighting each of its 21 registers as
+one bit, so no run hit a PIPE register. The runs took 77 minutes at three in
+parallel.
 
 .. list-table::
    :header-rows: 1
@@ -948,7 +948,7 @@ the model. An earlier run of the same seeds had three such log runs, which
 are kept as ``campaign_fetch_slot`` and ``campaign_acc_lane`` and pass since
 their causes were fixed.
 
-With the harness described above (revision a62ed92) we ran seeds 1 to 3,500
+With the harness described above (revision a62ed92) we ran seeds 1 to 6,500
 with ``make campaign`` in parts: ``RUNS=600 FIRST=1``, ``RUNS=1000
 FIRST=601`` and ``RUNS=400 FIRST=1601`` with JOBS=2, then ``RUNS=500`` with
 JOBS=3 from ``FIRST=2001`` on, in steps of 500.
@@ -969,20 +969,20 @@ JOBS=3 from ``FIRST=2001`` on, in steps of 500.
      - Hang
      - Crash
    * - DTCM
-     - 2,382
-     - 25
-     - 2,319
+     - 4,352
+     - 53
+     - 4,232
      - 0
-     - 38
+     - 67
      - 0
      - 0
      - 0
      - 0
      - 0
    * - PTCM
-     - 1,072
-     - 37
-     - 1,035
+     - 2,054
+     - 74
+     - 1,980
      - 0
      - 0
      - 0
@@ -991,41 +991,41 @@ JOBS=3 from ``FIRST=2001`` on, in steps of 500.
      - 0
      - 0
    * - VRF
-     - 21
-     - 14
+     - 41
+     - 26
      - 0
      - 0
-     - 7
+     - 15
      - 0
      - 0
      - 0
      - 0
      - 0
    * - STBUF
-     - 9
-     - 1
+     - 19
+     - 2
      - 0
      - 0
-     - 8
+     - 17
      - 0
      - 0
      - 0
      - 0
      - 0
    * - ACC
+     - 18
+     - 10
+     - 0
+     - 0
      - 8
-     - 3
-     - 0
-     - 0
-     - 5
      - 0
      - 0
      - 0
      - 0
      - 0
    * - PIPE
-     - 3
-     - 3
+     - 6
+     - 6
      - 0
      - 0
      - 0
@@ -1035,19 +1035,19 @@ JOBS=3 from ``FIRST=2001`` on, in steps of 500.
      - 0
      - 0
    * - SRF
+     - 7
+     - 4
+     - 0
+     - 0
      - 3
-     - 2
-     - 0
-     - 0
-     - 1
      - 0
      - 0
      - 0
      - 0
      - 0
    * - CTRL
-     - 0
-     - 0
+     - 1
+     - 1
      - 0
      - 0
      - 0
@@ -1068,22 +1068,22 @@ JOBS=3 from ``FIRST=2001`` on, in steps of 500.
      - 0
      - 0
    * - All
-     - 3,500
-     - 86
-     - 3,354
+     - 6,500
+     - 177
+     - 6,212
      - 0
-     - 60
+     - 111
      - 0
      - 0
      - 0
      - 0
      - 0
 
-The program read the upset word in 86 runs, and 86 of them ended corrected
+The program read the upset word in 177 runs, and 177 of them ended corrected
 (100.00 %). No run was trapped, late, silent, hung or crashed, and none
-ended with a log that differs from the model. The 3 PIPE runs gave 3
-corrected and 0 overwritten, and 8 of the 9 STBUF runs were overwritten. In
-3 PTCM runs the flip waited for its line to leave the fetch buffer, by at
+ended with a log that differs from the model. The 6 PIPE runs gave 6
+corrected and 0 overwritten, and 17 of the 19 STBUF runs were overwritten.
+In 6 PTCM runs the flip waited for its line to leave the fetch buffer, by at
 most 139 cycles.
 
 Because the proportional draw leaves the small arrays with few runs, we also

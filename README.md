@@ -86,7 +86,7 @@ What is in the RTL and exercised by the tests today:
   register of `doc/interface.rst`.
 
 Timing at 64 MHz is not closed, and the upset campaign with its current
-harness has run 3,500 of its 10,000 runs. `doc/known_issues.rst` lists these
+harness has run 6,500 of its 10,000 runs. `doc/known_issues.rst` lists these
 and every failing test and weakness found.
 
 ## Running
@@ -146,7 +146,7 @@ with it. Targets are the specification's.
 | DMA throughput under the same traffic | at least 128 MB/s | 350.5 MB/s (`dma_wait`), per TCM and direction 349.5 to 443.3 MB/s (`ptdma_throughput`) | `make test` |
 | Taken-branch penalty at every target offset | 2 cycles | 2 cycles (`scalar_branch_penalty`) | `make test` |
 | Added cost of one correctable error | at most 12 cycles | 8 cycles on every kind of read, 9 under partial DMA writes to the program TCM (`replay_*`) | `make test` |
-| Upset campaign, 10,000 single-bit upsets | 99.5 % corrected and logged, the rest trapped | Harness before the running flips, seeds 1 to 10,000: all 356 upsets the program read corrected, logged and identical (100 %), none trapped, silent or hung, 9,481 more found and rewritten by the closing scrubber pass or DMA read, 163 overwritten before any read, none in a PIPE register. Current harness, upsets while the core runs, seeds 1 to 3,500: 86 of 86 read upsets corrected (100.00 %), 0 trapped, 0 silent, 0 with a log that differs, 0 hung, 3,354 swept, 60 overwritten (`doc/test_plan.rst`) | `make campaign RUNS=10000` |
+| Upset campaign, 10,000 single-bit upsets | 99.5 % corrected and logged, the rest trapped | Harness before the running flips, seeds 1 to 10,000: all 356 upsets the program read corrected, logged and identical (100 %), none trapped, silent or hung, 9,481 more found and rewritten by the closing scrubber pass or DMA read, 163 overwritten before any read, none in a PIPE register. Current harness, upsets while the core runs, seeds 1 to 6,500: 177 of 177 read upsets corrected (100.00 %), 0 trapped, 0 silent, 0 with a log that differs, 0 hung, 6,212 swept, 111 overwritten (`doc/test_plan.rst`) | `make campaign RUNS=10000` |
 | Lint, Verilator `-Wall` and slang | clean | clean | `make lint` |
 | Latches, loops, undriven or multiply driven nets | none | none | `make elab` |
 | One-line RTL mutants killed | every joined row, at most two waived | 30 rows run (15 control, 15 data) and 2 waived: 28 killed by their named tests, 1 proved equivalent with eqy, and row 37 (a reset value of the E1 bank set) survives and is listed as a known failure (`doc/known_issues.rst`) | `make mutants` (in `make ci`) |
