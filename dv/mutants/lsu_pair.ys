@@ -36,7 +36,8 @@ design -stash gate
 # from one arbitrary state, and its trigger compares every output and next
 # value. The bank set registers get inputs of their own, and their next and
 # reset values and the bank output are left to the wrapper. The output port is
-# a second name of the register, so it gets its own value input too.
+# a second name of the register, so it gets its own value input too, and so
+# does the E1 slot-valid output, which the wrapper ties to the E1 valid.
 design -copy-from gold -as gold gold
 design -copy-from gate -as gate gate
 delete -port gold/ls_core_bank_e1 gate/ls_core_bank_e1
@@ -67,6 +68,7 @@ rename gate.ls_bank_set_e1.d gate_bank_d
 rename gold.ls_core_bank_e1 gold_core_bank
 rename gate.ls_core_bank_e1 gate_core_bank
 rename in_ls_v_e1.q v_e1_q
+rename in_ls_slot_v_e1.q v_e1_alias_q
 rename gold_ls_v_e1.d v_e1_d
 rename gold_ls_v_e1.v v_e1_v
 cd ..

@@ -22,6 +22,7 @@ module mutant_37_lsu (
   lsu_pair u_pair (
       .in_rst_n           (rst_n),
       .v_e1_q             (v_e1_q),
+      .v_e1_alias_q       (v_e1_q),
       .gold_bank_q        (gold_bank_q),
       .gold_bank_alias_q  (gold_bank_q),
       .gate_bank_q        (gate_bank_q),
