@@ -34,36 +34,6 @@ Targets not met or not measured
   register. There the program read the upset word in 356 runs and all of
   them ended corrected (100 %), with no run trapped, silent, hung or with a
   log that differs from the model.
-- The SG13G2 netlist of ``make synth`` does not leave reset with every
-  control output known. ``make gate-sim`` starts it in Icarus with every
-  flop at X and the project's SRAM models, holds the inputs idle, asserts
-  reset for four cycles and samples the control outputs for 400 cycles.
-  Every ready and valid, ``pready``, ``pslverr``, ``halted_o`` and
-  ``fatal_o`` are known from the first cycle. Six bits are X in all 400
-  cycles:
-
-  * ``s_axi_bresp``, ``s_axi_rresp`` and ``s_axi_rlast`` are read straight
-    from the storage of the B and R response FIFOs, which has no reset, while
-    BVALID and RVALID are low. The same testbench on the RTL shows the same
-    five bits.
-  * ``err_irq_o`` is X because the set term of its flop reads the data TCM's
-    DMA read-modify-write events. Their bank pair is selected by
-    ``dma_due_pair`` and qualified by the banks' ``captured_dma``, and
-    neither register is reset. No bank has a finished access, so the event
-    is 0 for any value of those registers, and the X comes from the
-    simulation, not from the logic. The RTL hides it, because an X condition
-    of an ``if`` leaves the flop at 0, but the gates pass it on.
-
-  The same run then takes the flattened netlist through the three kernel
-  tests in Verilator, which pass (see the README). Their harness
-  (``dv/gate``) reaches the core only through its ports, so it loads both
-  TCMs and reads the data TCM back over AXI, compares no register file, and
-  runs the model after the core halts instead of bundle by bundle. The
-  bound checkers are left out. The harness takes only the kernel tests,
-  which check their results in the data TCM against NumPy. Most other
-  top-level tests check the register files or the commit trace, plant
-  upsets or read internal signals by name, and the netlist has none of
-  these.
 - ``make ci`` has not passed within the half hour it aims at. On a clean
   clone of commit 25518b4, with the machine shared by other work (median
   one-minute load average 19.6 on 8 cores), it ran for 3,041 s and failed.
@@ -112,12 +82,16 @@ Tests that fail are listed here and in ``dv/tests/known_fail.list``.
   only after the drain. The three-way meeting is shown by
   ``audit_meet_direct`` instead.
 
-- ``gate_reset``. The reset check of ``make gate-sim`` on the SG13G2
-  netlist, with the six unknown output bits given among the targets above.
-
 Weaknesses found
 ----------------
 
+- The netlist test of ``make gate-sim`` runs the kernel tests only. Its
+  harness (``dv/gate``) reaches the core through its ports, so it loads both
+  TCMs and reads the data TCM back over AXI, compares no register file, runs
+  the model after the core halts instead of bundle by bundle, and has no
+  bound checkers. The other top-level tests check register files or the
+  commit trace, plant upsets or read internal signals by name, and the
+  flattened netlist has none of these.
 - The fetch unit keeps one corrected program word. If a younger bundle finds
   another correctable word before the older bundle replays, the older one
   replays twice, which the replay limit still allows.
