@@ -256,11 +256,11 @@ task automatic test_audit_random_arrays(int seed);
       int word = stbuf ? 10 * $urandom_range(7) + 9 :
           $urandom_range(campaign_table[pick].words - 1);
       int bit_index = $urandom_range(campaign_table[pick].width - 1);
-      int at_cycle = $urandom_range(60, campaign_length[3]);
+      int share = $urandom_range(999_999);
       logic [3:0] logged = campaign_table[pick].array == LDSP_ARR_FBUF ?
           LDSP_ARR_PTCM : campaign_table[pick].array;
       logic [31:0] count;
-      campaign_run(run_seed, 3, pick, word, bit_index, at_cycle);
+      campaign_run(run_seed, 3, pick, word, bit_index, -1, share);
       check(iss_check_errors == 0, $sformatf("%s draw %0d: %s", campaign_table[pick].name, draw,
                                              iss_check_message));
       read_errcnt(logged, count);
