@@ -23,17 +23,10 @@ Targets not met or not measured
   placed. ``doc/timing.rst`` gives the paths and the changes for a next
   round. Clock tree synthesis, routing and hold repair have not been run,
   so ``make pnr`` does not pass.
-- The upset campaign with its current harness, which flips register files,
-  accumulators and TCM words while the core runs, has run 6,500 of its
-  10,000 runs (``make campaign``, seeds 1 to 6,500): the program read the
-  upset word in 177, and 177 of them ended corrected (100.00 %). No run was
-  trapped, late, silent, hung or crashed, and none ended with a log that
-  differs from the model. The last full run, ``make campaign RUNS=10000``
-  with seeds 1 to 10,000, used the earlier harness, which flipped register
-  files and TCM words only while the core was halted and never hit a PIPE
-  register. There the program read the upset word in 356 runs and all of
-  them ended corrected (100 %), with no run trapped, silent, hung or with a
-  log that differs from the model.
+- The 10,000 runs of the upset campaign (``make campaign``, seeds 1 to
+  10,000) ran on the RTL from before the reset fixes of the data TCM and the
+  AXI responses and the cut of the E3 load decoders to nine words. They have
+  not been repeated on the current RTL.
 - ``make ci`` has not passed within the half hour it aims at. On a clean
   clone of commit 25518b4, with the machine shared by other work (median
   one-minute load average 19.6 on 8 cores), it ran for 3,041 s and failed.

@@ -1111,10 +1111,13 @@ the model. An earlier run of the same seeds had three such log runs, which
 are kept as ``campaign_fetch_slot`` and ``campaign_acc_lane`` and pass since
 their causes were fixed.
 
-With the harness described above (revision a62ed92) we ran seeds 1 to 6,500
-with ``make campaign`` in parts: ``RUNS=600 FIRST=1``, ``RUNS=1000
-FIRST=601`` and ``RUNS=400 FIRST=1601`` with JOBS=2, then ``RUNS=500`` with
-JOBS=3 from ``FIRST=2001`` on, in steps of 500.
+With the harness described above we ran seeds 1 to 10,000 with ``make
+campaign`` in parts: ``RUNS=600 FIRST=1``, ``RUNS=1000 FIRST=601`` and
+``RUNS=400 FIRST=1601`` with JOBS=2, then ``RUNS=500`` with JOBS=3 from
+``FIRST=2001`` to 6,500 (revision a62ed92), and ``RUNS=3500 FIRST=6501`` with
+JOBS=3 (revision aba322b, which changes only documents). Both revisions hold
+the RTL from before the reset fixes of the data TCM and AXI responses and the
+E3 decoder cut, which the campaign has not been repeated on.
 
 .. list-table::
    :header-rows: 1
@@ -1132,20 +1135,20 @@ JOBS=3 from ``FIRST=2001`` on, in steps of 500.
      - Hang
      - Crash
    * - DTCM
-     - 4,352
-     - 53
-     - 4,232
+     - 6,631
+     - 73
+     - 6,449
      - 0
-     - 67
+     - 109
      - 0
      - 0
      - 0
      - 0
      - 0
    * - PTCM
-     - 2,054
-     - 74
-     - 1,980
+     - 3,210
+     - 114
+     - 3,096
      - 0
      - 0
      - 0
@@ -1154,52 +1157,52 @@ JOBS=3 from ``FIRST=2001`` on, in steps of 500.
      - 0
      - 0
    * - VRF
+     - 61
      - 41
-     - 26
      - 0
      - 0
-     - 15
+     - 20
      - 0
      - 0
      - 0
      - 0
      - 0
    * - STBUF
-     - 19
+     - 32
      - 2
      - 0
      - 0
-     - 17
+     - 30
      - 0
      - 0
      - 0
      - 0
      - 0
    * - ACC
-     - 18
-     - 10
+     - 32
+     - 21
      - 0
      - 0
-     - 8
+     - 11
      - 0
      - 0
      - 0
      - 0
      - 0
    * - PIPE
-     - 6
-     - 6
+     - 14
+     - 11
      - 0
      - 0
-     - 0
+     - 3
      - 0
      - 0
      - 0
      - 0
      - 0
    * - SRF
-     - 7
-     - 4
+     - 11
+     - 8
      - 0
      - 0
      - 3
@@ -1209,8 +1212,8 @@ JOBS=3 from ``FIRST=2001`` on, in steps of 500.
      - 0
      - 0
    * - CTRL
-     - 1
-     - 1
+     - 2
+     - 2
      - 0
      - 0
      - 0
@@ -1220,34 +1223,38 @@ JOBS=3 from ``FIRST=2001`` on, in steps of 500.
      - 0
      - 0
    * - FBUF
+     - 7
+     - 5
+     - 0
+     - 0
      - 2
-     - 1
-     - 0
-     - 0
-     - 1
      - 0
      - 0
      - 0
      - 0
      - 0
    * - All
-     - 6,500
-     - 177
-     - 6,212
+     - 10,000
+     - 277
+     - 9,545
      - 0
-     - 111
+     - 178
      - 0
      - 0
      - 0
      - 0
      - 0
 
-The program read the upset word in 177 runs, and 177 of them ended corrected
-(100.00 %). No run was trapped, late, silent, hung or crashed, and none
-ended with a log that differs from the model. The 6 PIPE runs gave 6
-corrected and 0 overwritten, and 17 of the 19 STBUF runs were overwritten.
-In 6 PTCM runs the flip waited for its line to leave the fetch buffer, by at
-most 139 cycles.
+The program read the upset word in 277 runs, and 277 of them ended
+corrected, logged and identical to the model (100.00 %). The closing
+scrubber pass or DMA read found and corrected the upset of 9,545 more, so
+all 9,822 runs whose upset was read ended corrected and logged. 178 upsets
+were overwritten before any read and are counted apart. No run was trapped,
+late, silent, hung or crashed, and none ended with a log that differs from
+the model. The 14 PIPE runs gave 11 corrected and 3 overwritten, and 30 of
+the 32 STBUF runs were overwritten. In the first 6,500 runs the flip of 6
+PTCM runs waited for its line to leave the fetch buffer, by at most 139
+cycles.
 
 Because the proportional draw leaves the small arrays with few runs, we also
 ran 600 runs of this harness drawn evenly over the arrays
@@ -1474,8 +1481,13 @@ Row 37 survives the load-store testbench and is proved equivalent from reset
 by ``dv/mutants/mutant_37.sby``, an induction step of the unit against its
 mutant (smtbmc with yices) and of the data TCM with the bank set changed
 while no request is made (abc pdr), each on a miter whose copies share their
-registers. It passed in 182 s with ``JOBS=2 bash dv/scripts/mutants.sh run 37``
-at a load of about 17 on 8 cores.
+registers. The step is checked by the solver. The base, that reset empties
+E1 so the relation holds in the first cycle, is argued from the reset value of
+``ls_v_e1``, which the step task asserts, and is not a separate run. Registers
+without a reset are taken to power up alike in both copies. The E1 slot-valid
+output is a second name of the E1 valid flop, so the wrapper ties its value
+input to the E1 valid. The proof passed in 142 s with
+``JOBS=2 bash dv/scripts/mutants.sh run 37``.
 
 .. list-table::
    :header-rows: 1
@@ -1645,7 +1657,7 @@ at a load of about 17 on 8 cores.
      - lsu
      - control
      - equivalent
-     - survived ``dv/unit/lsu`` after 283s, then proved equivalent by ``mutant_37.sby`` in 182s
+     - survived ``dv/unit/lsu`` after 283s, then proved equivalent by ``mutant_37.sby`` in 142s
 
 Cover points
 ------------

@@ -88,17 +88,17 @@ macros of the two TCMs.
      - Flop area (um2)
      - Share
    * - dtcm
-     - 33,019
+     - 33,031
      - 2,877
-     - 3,492,247
+     - 3,491,898
      - 140,941
-     - 38.1 %
+     - 38.2 %
    * - ptcm
      - 4,574
      - 341
      - 1,276,707
      - 16,705
-     - 13.9 %
+     - 14.0 %
    * - vrf
      - 57,055
      - 4,992
@@ -106,11 +106,11 @@ macros of the two TCMs.
      - 244,552
      - 10.7 %
    * - lsu
-     - 45,056
+     - 43,618
      - 4,685
-     - 712,697
+     - 694,400
      - 229,513
-     - 7.8 %
+     - 7.6 %
    * - vmac
      - 50,159
      - 2,954
@@ -154,9 +154,9 @@ macros of the two TCMs.
      - 36,840
      - 1.8 %
    * - axi
-     - 4,731
+     - 4,735
      - 1,125
-     - 98,148
+     - 98,190
      - 55,112
      - 1.1 %
    * - scalar
@@ -190,9 +190,9 @@ macros of the two TCMs.
      - 3,233
      - 0.1 %
    * - inject
-     - 277
+     - 297
      - 93
-     - 7,085
+     - 7,227
      - 4,556
      - 0.1 %
    * - repair
@@ -208,15 +208,16 @@ macros of the two TCMs.
      - 980
      - 0.0 %
    * - core total
-     - 326,658
+     - 325,256
      - 28,225
-     - 9,165,343
+     - 9,146,882
      - 1,382,709
      - 100.0 %
 
-The table is from the revision with both rounds of timing changes. The
-standard cells take 4.92 mm2 (326,658 cells with the 38 macros counted as
-cells, 28,225 flops) and the macros 4.25 mm2. The first table of these
+The table is from the revision with both rounds of timing changes and with
+the E3 load correction cut to the nine words a load can use. The standard
+cells take 4.90 mm2 (325,256 cells with the 38 macros counted as cells,
+28,225 flops) and the macros 4.25 mm2. The first table of these
 notes, 266,418 cells, was taken before the repair, injection and scrubber
 ports of the register files and TCMs were connected, which is where the
 vector file, the accumulators and the scalar file grew. The timing changes
@@ -226,7 +227,7 @@ unit and removed the E3 source of the R vector forward from issue.
 Of the data TCM, 3.03 mm2 are macros and 0.46 mm2 are the bank arbiters and
 read-modify-write paths. Of the program TCM, 1.22 mm2 are macros. The
 standard-cell area is therefore led by the vector register file (0.98 mm2),
-the load-store unit (0.71 mm2), the MAC (0.64 mm2), issue (0.42 mm2) and the
+the load-store unit (0.69 mm2), the MAC (0.64 mm2), issue (0.42 mm2) and the
 accumulators (0.41 mm2). Flops are 28 % of the standard-cell area.
 
 Where area buys no protection or throughput

@@ -85,9 +85,8 @@ What is in the RTL and exercised by the tests today:
   beats, strobes, DECERR and SLVERR), and an APB register port with every
   register of `doc/interface.rst`.
 
-Timing at 64 MHz is not closed, and the upset campaign with its current
-harness has run 6,500 of its 10,000 runs. `doc/known_issues.rst` lists these
-and every failing test and weakness found.
+Timing at 64 MHz is not closed. `doc/known_issues.rst` lists this and every
+failing test and weakness found.
 
 ## Running
 
@@ -154,10 +153,10 @@ with it. Targets are the specification's.
 | DMA throughput under the same traffic | at least 128 MB/s | 350.5 MB/s (`dma_wait`), per TCM and direction 349.5 to 443.3 MB/s (`ptdma_throughput`) | `make test` |
 | Taken-branch penalty at every target offset | 2 cycles | 2 cycles (`scalar_branch_penalty`) | `make test` |
 | Added cost of one correctable error | at most 12 cycles | 8 cycles on every kind of read, 9 under partial DMA writes to the program TCM (`replay_*`) | `make test` |
-| Upset campaign, 10,000 single-bit upsets | 99.5 % corrected and logged, the rest trapped | Harness before the running flips, seeds 1 to 10,000: all 356 upsets the program read corrected, logged and identical (100 %), none trapped, silent or hung, 9,481 more found and rewritten by the closing scrubber pass or DMA read, 163 overwritten before any read, none in a PIPE register. Current harness, upsets while the core runs, seeds 1 to 6,500: 177 of 177 read upsets corrected (100.00 %), 0 trapped, 0 silent, 0 with a log that differs, 0 hung, 6,212 swept, 111 overwritten (`doc/test_plan.rst`) | `make campaign RUNS=10000` |
+| Upset campaign, 10,000 single-bit upsets | 99.5 % corrected and logged, the rest trapped | Upsets while the core runs, seeds 1 to 10,000, in proportion to the bits of each array: all 277 upsets that the program read ended corrected, logged and identical to the model (100 %), and the closing scrubber pass or DMA read corrected and logged 9,545 more. 178 were overwritten before any read. None trapped, silent, hung or with a log that differs. Run on the RTL before the last reset fixes (`doc/test_plan.rst`) | `make campaign RUNS=10000` |
 | Lint, Verilator `-Wall` and slang | clean | clean | `make lint` |
 | Latches, loops, undriven or multiply driven nets | none | none | `make elab` |
-| One-line RTL mutants killed | every joined row, at most two waived | 30 rows run (15 control, 15 data) and 2 waived: 28 killed by their named tests, 1 proved equivalent with eqy, and row 37 (a reset value of the E1 bank set) survives and is listed as a known failure (`doc/known_issues.rst`) | `make mutants` (in `make ci`) |
+| One-line RTL mutants killed | every joined row, at most two waived | 30 rows run (15 control, 15 data) and 2 waived: 28 killed by their named tests and 2 proved equivalent, row 2 with eqy and row 37 (a reset value of the E1 bank set) by a SymbiYosys induction step from the states that reset leads to, with the base argued (`doc/test_plan.rst`) | `make mutants` (in `make ci`) |
 | RTL lines hit under `rtl/`, top-level and unit tests | at least 90 % | 99.9 % of 1,927 | `make coverage` (in `make ci`) |
 | RTL branches hit under `rtl/` | at least 90 % | 97.5 % of 4,456 | `make coverage` (in `make ci`) |
 | Test-plan cover-point bins hit | every cover point reported | 493 of 500; the misses are a saturated error counter and six E1 forward bins of the base and index, which the R-stage address generation leaves unreached (`doc/test_plan.rst`) | `make coverage` (in `make ci`) |
@@ -167,10 +166,10 @@ with it. Targets are the specification's.
 | Replay progress: commit or trap within 18 cycles besides E1 holds, two replays at most | proved | unbounded proof, given the pipeline's 9-cycle return | `make formal` |
 | Murphi, bank-word protocol | no error within five minutes | 887,013 states, no error, under 10 s | `make model` |
 | Murphi, pipeline | no error within five minutes | 5,529,069 states, no error, about 194 s | `make model` |
-| Standard cells after synthesis (SRAM macros excluded) | none set | 326,620 cells, 4.92 mm2 | `make synth` |
+| Standard cells after synthesis (SRAM macros excluded) | none set | 325,218 cells, 4.90 mm2 | `make synth` |
 | Setup slack at the slow corner, 64 MHz, after global placement | not negative | -26.68 ns, TNS -293,991 ns after the first round of timing changes (was -38.29 ns). The second round was not placed (`doc/timing.rst`) | `make pnr-place-timing` |
-| Control outputs after reset from X, SG13G2 netlist in Icarus | every control output known | not met: readies, valids, `pready`, `pslverr`, `halted_o` and `fatal_o` known from the first cycle, but `s_axi_bresp`, `s_axi_rresp`, `s_axi_rlast` and `err_irq_o` X for all 400 idle cycles (`doc/known_issues.rst`) | `make gate-sim` |
-| One top-level test on the SG13G2 netlist | passes | `kernel_dot`, `kernel_fir` and `kernel_fft` pass on the flattened netlist in Verilator, in 21,421, 24,798 and 21,120 cycles, the same counts as the same harness on the RTL, with the data TCM read over AXI and compared against NumPy and the model | `make gate-sim` |
+| Control outputs after reset from X, SG13G2 netlist in Icarus | every control output known | every control output known from the first cycle after reset through 400 idle cycles | `make gate-sim` |
+| One top-level test on the SG13G2 netlist | passes | `kernel_dot` passes on the flattened netlist in Verilator in 21,421 cycles, the same count as the same harness on the RTL, with the data TCM read over AXI and compared against NumPy and the model. `kernel_fir` and `kernel_fft` passed on the netlist of the revision before the reset fixes | `make gate-sim` |
 | Store-buffer flags on the SG13G2 netlist | three flops per bit, one upset masked | 84 flops, all six upsets masked | `make tmr-netlist` |
 
 `make ci` through `.ci/run`, on a clean clone of commit 25518b4 with an empty
