@@ -27,31 +27,16 @@ Targets not met or not measured
   10,000) ran on the RTL from before the reset fixes of the data TCM and the
   AXI responses and the cut of the E3 load decoders to nine words. They have
   not been repeated on the current RTL.
-- ``make ci`` has not passed within the half hour it aims at. On a clean
-  clone of commit 25518b4, with the machine shared by other work (median
-  one-minute load average 19.6 on 8 cores), it ran for 3,041 s and failed.
-  The MAC unit testbench, vec_readout and the build of mutant row 09's copy
-  each passed the 900 s wall-clock limit of that commit, and the coverage
-  step failed without vec_readout's data. The top-level testbench build took
-  975 s, the unit tests 901 s, the proofs 1,240 s on two cores, and the
-  top-level tests and the mutants 2,012 s and 2,066 s beside each other. The
-  build folder peaked at 1,840 MB. The limits of the unit and top-level runs
-  and of the mutant steps are 1,800 s since, which has not been run in a full
-  ``make ci``. Row 09 alone, at a load average of about 8, was killed in
-  228 s (``dv/scripts/mutants.sh run 09``).
-  A core token stands for one core, but a unit testbench build runs two
-  compiler processes and a mutant copy of the top-level testbench four, so
-  the machine is still oversubscribed while they build.
+- ``make ci`` met the half hour it aims at on a clean clone (1,502 s), but
+  with little margin: the top-level tests took 1,079 s beside 1,006 s of
+  mutants, and the longest mutant row (29) 733 s. A core token stands for one
+  core, but a unit testbench build runs two compiler processes and a mutant
+  copy of the top-level testbench four, so the machine is oversubscribed
+  while they build.
   The top-level testbench's test process is about 18 MB of generated C++,
   because Verilator inlines every task call of the tests, so its C++ is
   compiled without optimization and its one file is the longest part of
   every full build of that testbench.
-- The cover-point figure of ``make ci`` has not been measured since the
-  forward covergroup was rewritten for the base and index consumed in R. The
-  covergroups now hold 529 bins. Run alone, ``cover_address_forward`` hits
-  every new bin of the R bus and of the base and index passing E1, and
-  ``cover_errcnt_saturate`` hits the saturated error counter and the
-  saturating line of the error counters.
 - The second entry of the repair sequencer is a missed line at top level, and
   no top-level test can reach it. Replays are at least eight cycles apart,
   because the replayed bundle is the next to commit, eight cycles after its

@@ -157,9 +157,9 @@ with it. Targets are the specification's.
 | Lint, Verilator `-Wall` and slang | clean | clean | `make lint` |
 | Latches, loops, undriven or multiply driven nets | none | none | `make elab` |
 | One-line RTL mutants killed | every joined row, at most two waived | 30 rows run (15 control, 15 data) and 2 waived: 28 killed by their named tests and 2 proved equivalent, row 2 with eqy and row 37 (a reset value of the E1 bank set) by a SymbiYosys induction step from the states that reset leads to, with the base argued (`doc/test_plan.rst`) | `make mutants` (in `make ci`) |
-| RTL lines hit under `rtl/`, top-level and unit tests | at least 90 % | 99.9 % of 1,927 | `make coverage` (in `make ci`) |
-| RTL branches hit under `rtl/` | at least 90 % | 97.5 % of 4,456 | `make coverage` (in `make ci`) |
-| Test-plan cover-point bins hit | every cover point reported | 493 of 500; the misses are a saturated error counter and six E1 forward bins of the base and index, which the R-stage address generation leaves unreached (`doc/test_plan.rst`) | `make coverage` (in `make ci`) |
+| RTL lines hit under `rtl/`, top-level and unit tests | at least 90 % | 100.0 % of 1,948 | `make coverage` (in `make ci`) |
+| RTL branches hit under `rtl/` | at least 90 % | 97.6 % of 4,516 | `make coverage` (in `make ci`) |
+| Test-plan cover-point bins hit | every cover point reported | 529 of 529 | `make coverage` (in `make ci`) |
 | Data TCM arbiter: one grant per bank, whole core and drain grants, held bank kept, DMA wait below 16 cycles | proved | unbounded proof without upsets (longest wait reached 3 cycles), bounded proof to depth 22 with repairs, injections and correctable reads | `make formal` |
 | Program TCM arbiter: the same for both line banks, and an overdue DMA beat served ahead of repair clients and injections | proved | unbounded proof without upsets (longest wait reached 2 cycles), bounded proof to depth 32 with replays, repairs, injections and correctable reads | `make formal` |
 | Commit atomicity | proved | unbounded proof | `make formal` |
@@ -172,19 +172,13 @@ with it. Targets are the specification's.
 | One top-level test on the SG13G2 netlist | passes | `kernel_dot` passes on the flattened netlist in Verilator in 21,421 cycles, the same count as the same harness on the RTL, with the data TCM read over AXI and compared against NumPy and the model. `kernel_fir` and `kernel_fft` passed on the netlist of the revision before the reset fixes | `make gate-sim` |
 | Store-buffer flags on the SG13G2 netlist | three flops per bit, one upset masked | 84 flops, all six upsets masked | `make tmr-netlist` |
 
-`make ci` through `.ci/run`, on a clean clone of commit 25518b4 with an empty
-home folder and `JOBS=8` on this 8-core machine, ran for 3,041 s (50.7 min)
-and failed. Other work shared the machine, and the one-minute load average,
-sampled every 30 s, had a median of 19.6 (6.1 to 23.9, the run's own processes
-included). The run started with 76,144 MB free, and the build folder peaked at
-1,840 MB (sampled every 10 s). The steps took 99 s for Verilator lint, 13 s for
-slang and 133 s for elaboration, beside 975 s for the top-level testbench
-build, 901 s of unit testbenches and 1,240 s of proofs on two cores. The
-instrumented top-level tests then took 2,012 s beside 2,066 s of mutants, and
-the coverage merge 24 s. Of the checks, 315 passed and mutant row 37 failed as
-listed. Three runs passed the 900 s wall-clock limit of that commit (the MAC
-unit testbench, vec_readout and the build of mutant row 09's copy), and the
-coverage step failed for want of vec_readout's data. The limits are 1,800 s
-since, which no full run has used yet (`doc/known_issues.rst`). Row 09 alone
-(`dv/scripts/mutants.sh run 09`, on the same machine at a load average of about
-8 and with the cache of that run) was killed by `scalar_alu` in 228 s.
+`make ci` through `.ci/run`, on a clean clone of commit 729b4c1 (the commit
+before the one that wrote these results into the documents) with an empty home
+folder and `JOBS=8` on this 8-core machine, passed in 1,502 s (25.0 min), with
+341 checks passed and one listed known failure (`audit_meet_three`). The
+one-minute load average was 10 to 13 near its end, mostly the run's own
+processes. It started with 78,098 MB free, and the build folder peaked at
+2,146 MB. The steps took 19 s for Verilator lint, 3 s for slang and 40 s for
+elaboration, beside 401 s for the top-level testbench build, 211 s of unit
+testbenches and 308 s of proofs. The instrumented top-level tests then took
+1,079 s beside 1,006 s of mutants, and the coverage merge 21 s.
