@@ -11,6 +11,8 @@ jobs=${JOBS:-2}
 results=$build/results
 dat=$build/coverage/dat
 known_list=$root/dv/tests/known_fail.list
+# TEST_LIST picks another list of top-level tests, in the format of the default one
+test_list=${TEST_LIST:-$root/dv/tests/ldsp_tests.list}
 # Wall-clock limits of a run. A unit testbench builds in the same command. On
 # a machine at a load average of about 19, the MAC testbench and vec_readout
 # (about 400 s of CPU) both passed 900 s.
@@ -152,7 +154,7 @@ tests() {
   mkdir -p "$build/logs" "$dat"
   export -f run_one ldsp_with_core ldsp_with_token
   export tbdir build dat root limit
-  sed 's/[[:space:]]*#.*//;/^$/d' "$root/dv/tests/ldsp_tests.list" | awk '{print $1, ($2 == "" ? 1 : $2)}' \
+  sed 's/[[:space:]]*#.*//;/^$/d' "$test_list" | awk '{print $1, ($2 == "" ? 1 : $2)}' \
     | ordered | xargs -P "$jobs" -n 2 bash -c 'ldsp_with_core run_one "$0" "$1"' > "$results/top.raw"
   awk '{print $2, $5}' "$results/top.raw" | sort -k2,2nr > "$build/logs/test_times.txt"
   record "$results/top.raw" "$results/top.txt"
