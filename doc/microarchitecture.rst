@@ -51,7 +51,8 @@ Pipeline
    * - D
      - bundle extraction at the aligner PC, SECDED detection on the fetched
        words, decode, legality, branch and loop-end targets and the
-       fall-through PC, parity over the decoded bundle, PC and targets
+       fall-through PC, parity over the decoded bundle, PC and targets,
+       which go to R or to the D to R buffer
    * - R
      - scoreboard, whole-bundle issue, register reads with detection,
        forwarding, branch and loop-setup resolution, redirect, AGU, bank set
@@ -79,14 +80,18 @@ There are two stall points. Issue stalls in R (``iss_stall_r``) when a source
 is not ready, and the load-store unit holds E1 (``ls_hold_e1``). The stages
 advance as follows:
 
-* D loads R when R is empty or issues. A redirect from R empties F1, F2 and
-  D in the cycle it is sent, whether or not its own bundle issues then.
+* D sends its bundle on whenever the D to R buffer is empty. The bundle goes
+  to R when R is empty or issues, and into the buffer otherwise.
+* R loads from the buffer first when the buffer is full, and D, the aligner
+  and fetch stop while it is full.
+* A redirect from R empties F1, F2, D and the buffer in the cycle it is
+  sent, whether or not its own bundle issues then.
 * E1 loads from R when E1 is not held, and gets a bubble when R is empty or
   stalled.
 * E2 loads from E1 when E1 is not held, and otherwise gets a bubble.
 * E3 and C always load.
 * A squash from C (``cm_squash``, one cycle) empties every stage from F1 to
-  E3, discards store-buffer entries not yet committed, clears the scoreboard,
+  E3 and the buffer, discards store-buffer entries not yet committed, clears the scoreboard,
   and restarts fetch at ``cm_restart_pc`` with the committed loop state.
 
 E1 holds when a memory access in it:
@@ -131,6 +136,83 @@ entry is discarded with the flush.
 The wide E1 operand registers of issue load from R whenever E1 is not held,
 so their enable is the hold alone and does not wait for the issue decision.
 A bundle that does not issue leaves a bubble whose operands nothing uses.
+
+D to R buffer
+~~~~~~~~~~~~~
+
+The issue decision settles late in R, so it must not also decide whether D
+moves on. Decode therefore keeps a one-bundle buffer beside the D to R
+register. The take of D (``dec_take_d``) depends only on the buffer's full
+flag, the redirect and the squash, and the issue decision ends at the R
+register, the buffer's full flag and the E1 registers.
+
+The buffer copies D in every cycle in which it is empty, so its wide
+registers are enabled by the full flag alone. When R neither issues nor is
+empty, the bundle that D sent in that cycle stays in the buffer and the full
+flag stops D, the aligner and fetch from the next cycle on. When R issues
+with the buffer full, R loads the buffer and D sends its next bundle one
+cycle later.
+
+The buffer is empty in steady flow. After a stall every bundle still
+reaches R in the cycle it would have reached it with D held instead, so the
+taken-transfer cost, zero-overhead loops and the FIR schedule are unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 10 55
+
+   * - Register
+     - Bits
+     - Contents
+   * - ``u_decode.bus_q``
+     - 313
+     - D to R register, its valid bit (``dec_v_r``) on top
+   * - ``u_decode.target_q``
+     - 50
+     - registered target and fall-through PCs and their even-bank rows
+   * - ``u_decode.dec_par_q``
+     - 1
+     - parity over ``bus_q`` and ``target_q``
+   * - ``u_decode.buffer_bus_q``
+     - 313
+     - buffered bundle in the layout of ``bus_q``
+   * - ``u_decode.buffer_target_q``
+     - 50
+     - buffered targets in the layout of ``target_q``
+   * - ``u_decode.buffer_full_q``
+     - 1
+     - the buffer holds a bundle
+   * - ``u_decode.buffer_par_q``
+     - 1
+     - parity over the three buffer registers above
+
+A redirect or a squash clears the full flag. A buffered bundle that moves to
+R in the same cycle has its valid bit cleared there. The loop state needs
+nothing more. The aligner steps its count when D sends a loop-end bundle,
+whether to R or to the buffer, and the R count steps when the bundle
+issues. A redirect reloads the fetch and aligner counts from the R count,
+which is right for a buffered loop-end bundle because the redirect discards
+it. A squash reloads all of them from the committed counts.
+
+Valid bits and parity
+~~~~~~~~~~~~~~~~~~~~~
+
+The valid bits of the D to R register, the buffer and the issue stages E1 to
+C are inside the parity of their stage, and the parity check that reaches C
+(``iss_par_err_c``) is not qualified by a valid bit. Every register resets to
+zero with a zero parity bit, so reset values carry correct parity. The rules
+below keep one upset to at most one parity error at C:
+
+* A parity error in the D to R register goes into the E1 parity once, when
+  the bundle leaves R by issue or because its valid bit is clear, so a valid
+  bit flipped to 0 still reaches C. Behind a held E1 it waits in
+  ``u_issue.dec_par_pend_q`` for the next bundle or bubble that enters E1.
+* A bundle that moves from the buffer to R takes the buffer's parity less
+  the full flag. An empty buffer with bad parity (``buffer_lost``) may have
+  lost a bundle through an upset of the full flag, so the error is moved
+  into ``dec_par_q`` and the next bundle in R refetches.
+* The bubble that enters E2 behind a held E1, and every stage flushed by a
+  squash, takes parity computed from its own fields rather than a copy.
 
 Forwarding by producer identity
 -------------------------------
@@ -417,11 +499,12 @@ its redirect in the first cycle in which its bundle is in R with the
 operands of its own slot ready (``iss_sb_ready_r``: compare operands, JR or
 CALLR register, LOOP count). It does not wait for issue, so an E1 hold
 (``ls_hold_e1``) or a stall on an operand of another slot delays the bundle
-but not the redirect. The redirect empties F1, F2 and D and sends the target
-line and the next one to the program TCM in the same cycle. The target
-bundle then waits in D until the transfer issues. A redirect that loses the
-program TCM arbitration is kept by fetch as a two-line restart read of the
-same lines until it is granted, because R does not send it again.
+but not the redirect. The redirect empties F1, F2, D and the D to R buffer
+and sends the target line and the next one to the program TCM in the same
+cycle. The target bundle then waits in the buffer until the transfer
+issues. A redirect that loses the program TCM arbitration is kept by fetch
+as a two-line restart read of the same lines until it is granted, because
+R does not send it again.
 
 D adds the branch offset to the bundle PC and the loop body length to the
 fall-through PC, and registers the target, the loop end and the fall-through

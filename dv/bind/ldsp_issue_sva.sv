@@ -155,3 +155,130 @@ bind ldsp_issue ldsp_issue_sva u_issue_sva (
     .sbusy_q        (u_scoreboard.sbusy_q),
     .vbusy_q        (u_scoreboard.vbusy_q)
 );
+
+// Bound checks for the D to R buffer: every bundle that D sends reaches R once, in order.
+module ldsp_dr_buffer_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        cm_squash,
+    input logic        sc_redirect_r,
+    input logic [14:0] sc_target_r,
+    input logic        fe_v_d,
+    input logic [14:0] fe_pc_d,
+    input logic        dec_take_d,
+    input logic        dec_v_r,
+    input logic [14:0] dec_pc_r,
+    input logic [14:0] dec_next_pc_r,
+    input logic        iss_issue_r,
+    input logic        buffer_full_q,
+    input logic [14:0] buffer_pc_q,
+    input logic        buffer_par_bad,
+    input logic        dec_par_bad
+);
+
+  wire release_r = !dec_v_r || iss_issue_r;
+  wire kill_r = sc_redirect_r || cm_squash;
+
+  // TAKE AND STOP
+  a_take_needs_bundle :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_take_d |-> fe_v_d);
+
+  a_full_stops_d :
+  assert property (@(posedge clk) disable iff (!rst_n) buffer_full_q |-> !dec_take_d);
+
+  a_stall_alone_stops_d :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (fe_v_d && !buffer_full_q && !kill_r) |-> dec_take_d);
+
+  // NO BUNDLE LOST OR DUPLICATED
+  // A bundle that D sends is in R or in the buffer in the next cycle.
+  a_take_lands :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dec_take_d |=> (dec_v_r && (dec_par_bad || dec_pc_r == $past(
+      fe_pc_d
+  ))) || (buffer_full_q && (buffer_par_bad || buffer_pc_q == $past(
+      fe_pc_d
+  ))));
+
+  a_stall_fills_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (dec_take_d && !release_r) |=> buffer_full_q);
+
+  a_buffer_goes_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (buffer_full_q && release_r && !kill_r) |=>
+      !buffer_full_q && dec_v_r && (dec_par_bad || dec_pc_r == $past(
+      buffer_pc_q
+  )));
+
+  a_buffer_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (buffer_full_q && !release_r && !kill_r) |=> buffer_full_q && $stable(
+      buffer_pc_q
+  ));
+
+  // Each bundle entering R follows the last one issued, or the redirect target.
+  logic load_q;
+  logic expect_v_q;
+  logic [14:0] expect_pc_q;
+  logic sent_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_q <= 1'b0;
+      expect_v_q <= 1'b0;
+      expect_pc_q <= '0;
+      sent_q <= 1'b0;
+    end else begin
+      load_q <= release_r || cm_squash;
+      if (cm_squash) begin
+        expect_v_q <= 1'b0;
+        sent_q <= 1'b0;
+      end else if (sc_redirect_r) begin
+        expect_v_q <= 1'b1;
+        expect_pc_q <= sc_target_r;
+        sent_q <= !iss_issue_r;
+      end else if (iss_issue_r) begin
+        if (!sent_q) begin
+          expect_v_q  <= !dec_par_bad;
+          expect_pc_q <= dec_next_pc_r;
+        end
+        sent_q <= 1'b0;
+      end
+    end
+  end
+
+  a_r_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (dec_v_r && load_q && expect_v_q && !dec_par_bad) |-> dec_pc_r == expect_pc_q);
+
+  // CLEARING
+  a_kill_clears_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n) kill_r |=> !buffer_full_q);
+
+  a_squash_empties_r :
+  assert property (@(posedge clk) disable iff (!rst_n) cm_squash |=> !dec_v_r);
+
+  a_redirect_issue_empties_r :
+  assert property (@(posedge clk) disable iff (!rst_n) (sc_redirect_r && iss_issue_r) |=> !dec_v_r);
+
+endmodule
+
+bind ldsp_core ldsp_dr_buffer_sva u_dr_buffer_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .cm_squash     (cm_squash),
+    .sc_redirect_r (sc_redirect_r),
+    .sc_target_r   (sc_target_r),
+    .fe_v_d        (fe_v_d),
+    .fe_pc_d       (fe_pc_d),
+    .dec_take_d    (dec_take_d),
+    .dec_v_r       (dec_v_r),
+    .dec_pc_r      (dec_pc_r),
+    .dec_next_pc_r (dec_next_pc_r),
+    .iss_issue_r   (iss_issue_r),
+    .buffer_full_q (u_decode.buffer_full_q),
+    .buffer_pc_q   (u_decode.buffer_bus_q[$bits(u_decode.buffer_bus_q)-2-:15]),
+    .buffer_par_bad(u_decode.buffer_par_bad),
+    .dec_par_bad   (u_issue.dec_par_bad)
+);

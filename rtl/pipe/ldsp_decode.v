@@ -390,11 +390,16 @@ module ldsp_decode (
   // D TO R REGISTER
   localparam integer BUS_W = 1 + 15 + 3 + 15 + 2 + 2 + 4 * 33 + 1 + 1 + 1 + 8 + 12 + 2 +
       30 + 6 + 6 + 20 + 4 + 8 + 20 + 5 + 12 + 3 + 1 + 1 + 2;
+  localparam integer TARGET_W = 10 + 10 + 15 + 15;
 
-  // The redirect empties D whether or not its bundle issues in this cycle.
-  // The target then waits in D until R issues.
+  // D stops on the buffer's full flag alone, so the issue decision never
+  // reaches the take, the aligner or fetch. A redirect empties D whether or
+  // not its own bundle issues in this cycle.
+  reg  buffer_full_q;
+
+  wire kill_r = sc_redirect_r | cm_squash;
   wire release_r = !dec_v_r | iss_issue_r;
-  assign dec_take_d = fe_v_d & release_r & !sc_redirect_r & !cm_squash;
+  assign dec_take_d = fe_v_d & !buffer_full_q & !kill_r;
 
   wire [BUS_W-1:0] bus_d = {
     dec_take_d,
@@ -432,10 +437,61 @@ module ldsp_decode (
     vm_syl[LDSP_VM_ACC_HI:LDSP_VM_ACC_LO]
   };
 
+  wire [TARGET_W-1:0] targets_d = {target_row_d, seq_row_d, target_d, seq_pc_d};
+  wire par_d = ^{bus_d, targets_d};
+
+  // D TO R BUFFER
+  // The buffer copies D in every cycle that it is empty, so its data enable
+  // is the full flag alone. It keeps the bundle that D sent while R did not
+  // issue. Its parity covers the full flag as well as the bundle.
+  reg [BUS_W-1:0] buffer_bus_q;
+  reg [TARGET_W-1:0] buffer_target_q;
+  reg buffer_par_q;
+
+  wire buffer_full_next = !kill_r && !release_r && (buffer_full_q || dec_take_d);
+  wire buffer_par_bad = ^{buffer_full_q, buffer_bus_q, buffer_target_q, buffer_par_q};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buffer_bus_q <= {BUS_W{1'b0}};
+      buffer_target_q <= {TARGET_W{1'b0}};
+    end else if (!buffer_full_q) begin
+      buffer_bus_q <= bus_d;
+      buffer_target_q <= targets_d;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buffer_full_q <= 1'b0;
+      buffer_par_q  <= 1'b0;
+    end else begin
+      buffer_full_q <= buffer_full_next;
+      if (buffer_full_q) buffer_par_q <= buffer_par_q ^ buffer_full_next ^ 1'b1;
+      else buffer_par_q <= par_d ^ buffer_full_next;
+    end
+  end
+
+  // An empty buffer with bad parity may have lost a bundle through an upset
+  // of the full flag. The error is moved into the R parity, so the bundle
+  // in R next refetches at C and the lost one with it.
+  wire buffer_lost = buffer_par_bad && !buffer_full_q && !cm_squash;
+
+  // D TO R REGISTER
+  // A full buffer goes to R before D. Its valid bit is cleared by a redirect
+  // or squash of the same cycle, and the parity follows that change.
+  wire buffer_v = buffer_bus_q[BUS_W-1];
+  wire buffer_kill = buffer_v && kill_r;
+
+  wire [BUS_W-1:0] bus_next = buffer_full_q ?
+      {buffer_v && !kill_r, buffer_bus_q[BUS_W-2:0]} : bus_d;
+  wire [TARGET_W-1:0] target_next = buffer_full_q ? buffer_target_q : targets_d;
+  wire par_next = buffer_full_q ? (buffer_par_q ^ 1'b1 ^ buffer_kill) : par_d;
+
   // The targets share the parity bit of the bundle copy. Issue checks that
   // bit against the bundle fields only, so the targets' own parity is folded
   // back out of dec_par_r, and an upset in a target still shows there.
-  reg [49:0] target_q;
+  reg [TARGET_W-1:0] target_q;
   reg [BUS_W-1:0] bus_q;
   reg dec_par_q;
 
@@ -446,24 +502,17 @@ module ldsp_decode (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bus_q <= {BUS_W{1'b0}};
+      target_q <= {TARGET_W{1'b0}};
     end else if (release_r || cm_squash) begin
-      bus_q <= bus_d;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      target_q <= 50'd0;
-    end else if (release_r || cm_squash) begin
-      target_q <= {target_row_d, seq_row_d, target_d, seq_pc_d};
+      bus_q <= bus_next;
+      target_q <= target_next;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) dec_par_q <= 1'b0;
-    else if (release_r || cm_squash)
-      dec_par_q <= ^{bus_d, target_row_d, seq_row_d, target_d, seq_pc_d};
-    else dec_par_q <= dec_par;
+    else if (release_r || cm_squash) dec_par_q <= par_next ^ buffer_lost;
+    else dec_par_q <= dec_par ^ buffer_lost;
   end
 
   assign {

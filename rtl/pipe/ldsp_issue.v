@@ -618,13 +618,26 @@ module ldsp_issue (
   assign iss_c_par   = iss_c_par_q ^ par_flip_c;
 
   // Parity is handed down with the fields and only adjusted for a change of
-  // the valid bit, so an upset anywhere from R to C shows at C. A parity
-  // error in the D to R register is folded into the E1 parity for the same
-  // reason.
+  // the valid bit, so an upset anywhere from R to C shows at C. A bubble left
+  // behind a held E1 and every stage flushed by a squash take fresh parity
+  // instead, so one upset reaches C at most once.
   wire v_e1_next = !ls_hold_e1 ? iss_issue_r : (v_e1 && !cm_squash);
   wire v_e2_next = v_e1 && !ls_hold_e1 && !cm_squash;
   wire v_e3_next = v_e2 && !cm_squash;
   wire v_c_next = v_e3 && !cm_squash;
+
+  // A parity error in the D to R register goes into E1 once, when R issues or
+  // its valid bit is clear, so an upset of that bit still reaches C. Behind a
+  // held E1 it waits in a flag for the next bubble or bundle.
+  reg  dec_par_pend_q;
+
+  wire leave_r = !dec_v_r || iss_issue_r;
+  wire dec_par_fold = ((dec_par_bad && leave_r) || dec_par_pend_q) && !cm_squash;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) dec_par_pend_q <= 1'b0;
+    else dec_par_pend_q <= ls_hold_e1 && dec_par_fold;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -643,23 +656,28 @@ module ldsp_issue (
     end else begin
       if (!ls_hold_e1) begin
         ctl_e1 <= ctl_r;
-        iss_e1_par_q <= (^ctl_r) ^ iss_issue_r ^ (iss_issue_r && dec_par_bad);
+        iss_e1_par_q <= (^ctl_r) ^ iss_issue_r ^ dec_par_fold;
+      end else if (cm_squash) begin
+        iss_e1_par_q <= ^ctl_e1;
       end else begin
         iss_e1_par_q <= iss_e1_par ^ v_e1 ^ v_e1_next;
       end
-      v_e1 <= v_e1_next;
+      v_e1   <= v_e1_next;
 
       ctl_e2 <= ctl_e1;
-      v_e2 <= v_e2_next;
-      iss_e2_par_q <= iss_e1_par ^ v_e1 ^ v_e2_next;
+      v_e2   <= v_e2_next;
+      if (ls_hold_e1 || cm_squash) iss_e2_par_q <= ^ctl_e1;
+      else iss_e2_par_q <= iss_e1_par ^ v_e1 ^ v_e2_next;
 
       ctl_e3 <= ctl_e2;
-      v_e3 <= v_e3_next;
-      iss_e3_par_q <= iss_e2_par ^ v_e2 ^ v_e3_next;
+      v_e3   <= v_e3_next;
+      if (cm_squash) iss_e3_par_q <= ^ctl_e2;
+      else iss_e3_par_q <= iss_e2_par ^ v_e2 ^ v_e3_next;
 
       ctl_c <= ctl_e3;
-      v_c <= v_c_next;
-      iss_c_par_q <= iss_e3_par ^ v_e3 ^ v_c_next;
+      v_c   <= v_c_next;
+      if (cm_squash) iss_c_par_q <= ^ctl_e3;
+      else iss_c_par_q <= iss_e3_par ^ v_e3 ^ v_c_next;
     end
   end
 
