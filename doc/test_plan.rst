@@ -592,6 +592,72 @@ The added tests:
        holds its old or new code, the registers read 0, and a run after the
        last reset matches the model
 
+Registered control
+------------------
+
+The E1 hold, the squash and the issue decision leave their units from flops,
+and a one-bundle buffer sits between D and R. These tests place programs so
+that the cycles in which that control acts late meet other events. They are
+written from the ports and the commit trace alone, so they run unchanged on
+any pipeline that keeps the instruction set's timing. Where an event must
+fall in a given cycle, the program or the upset is stepped over a range of
+cycles around it, and the cycles are taken from the commit stamps of the same
+run without the event. The buffer between D and R is full whenever R does not
+issue, so a bundle that waits for an operand with another bundle behind it
+fills it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Covers
+   * - ``timing_store_load``
+     - a byte, halfword, word and vector store (vector at an even and an odd
+       halfword) followed one, two and three bundles later by a load of the
+       same bytes, of overlapping bytes and of a word in a bank the store
+       does not touch, all 45 compared with the model
+   * - ``timing_store_load_full``
+     - eight odd-halfword vector stores fill the store buffer, then each
+       store size waits in E1 for an entry with the same three loads right
+       behind it. Some store must commit more than a cycle after the bundle
+       before it
+   * - ``timing_dr_squash``
+     - a correctable register, data word or program word replays while a
+       later bundle waits in R for a load, a read-out or a loaded base, with
+       zero to four bundles between them, so the replay decision and the
+       squash meet a full buffer. Each case is compared with the model and
+       costs at most 12 cycles
+   * - ``timing_dr_redirect``
+     - every transfer kind right behind a bundle that waits in R, at most two
+       cycles per transfer, and BEQ, BNE, JR and LOOP that wait in R for a
+       loaded operand with the next bundle behind them
+   * - ``timing_dr_irq``
+     - an interrupt line raised at every cycle across four bundles that wait
+       in R, each taken exactly once
+   * - ``timing_dr_loop_end``
+     - inner loops whose last bundle, or next to last bundle, waits in R on
+       the final pass, alone and nested in an outer loop that ends on the
+       same bundle or one bundle later
+   * - ``timing_double_read``
+     - two bundles in a row that read one correctable scalar register, in
+       the ALU, the store data and the VA broadcast ports, without an
+       interrupt and with one raised from two cycles before to two cycles
+       after the replay decision. Each run has exactly one replay and one
+       log event, and the interrupt is taken after the replayed bundle
+   * - ``timing_ptcm_hold``
+     - a fetched word error while the program walk fixes words of one line
+       bank and a FIXED burst of partial DMA writes holds the other, both
+       ways round, started at each cycle from ten before to three after the
+       detection. Each case prints ``REPLAY_COST`` and fails above 12
+       cycles, and some run of each pairing must write both banks within
+       three cycles of the detection
+   * - ``timing_branch_squash``
+     - a correctable register, data word or program word replays while a
+       taken BEQ, J or LOOPI, or a BEQ that waits for a loaded operand, is
+       zero to five bundles behind it, so the transfer is in R when C
+       decides the replay and when the squash acts
+
 Random programs
 ---------------
 
