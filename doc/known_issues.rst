@@ -53,12 +53,7 @@ Failing tests
 
 Tests that fail are listed here and in ``dv/tests/known_fail.list``.
 
-- ``audit_meet_three``. It repeats ``scrub_meet_drain_dma`` and counts the
-  cycles in which the scrubber, a DMA write and a store drain ask for one data
-  TCM bank. None of the 39 trials brings all three together, and none brings
-  the drain and the DMA write together, because the DMA beat reaches the bank
-  only after the drain. The three-way meeting is shown by
-  ``audit_meet_direct`` instead.
+No test fails at present.
 
 Weaknesses found
 ----------------

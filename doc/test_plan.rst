@@ -1373,7 +1373,10 @@ Corner cases of the requirements
      - A byte store, a partial DMA write to two other bytes and the
        scrubber's read of the word, with a correctable flip placed after the
        store's check read. The word reached by the walk is stepped across the
-       drain and the DMA beat. Every order must end with all written bytes,
+       drain and the DMA beat. The trials are repeated with loads of other
+       rows of the same bank right behind the store, which take the bank in
+       E1 above the drain, the DMA beat and the walk, so all three wait on it
+       in the same cycles. Every order must end with all written bytes,
        the flip corrected and clean check bits
        (``scrub_meet_drain_dma``). ``dv/unit/lsu`` drives the scrubber port
        itself and checks the grant order (DMA retry, drain, scrubber) and

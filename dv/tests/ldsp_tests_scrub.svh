@@ -907,23 +907,31 @@ endtask
 // the word when the bundle ahead of the store commits, after the store's check read and
 // before its drain, so whichever request reads first finds it correctable. The store writes byte 0, DMA bytes 2 and 3, and the flip sits
 // in byte 1, so every order ends in one value.
-function automatic void asm_meet_store(int addr);
+function automatic void asm_meet_store(int addr, bit busy_bank = 0);
   asm_prologue();
   asm_li(1, addr);
   asm_li(5, 32'h5a);
   void'(asm_b1(asm_loopi(0, 40, 1)));
   void'(asm_b1(asm_addi(10, 10, 1)));
   void'(asm_b1(asm_sb(5, 1, 0)));
+  if (busy_bank) begin
+    /* verilator unroll_disable */
+    for (int row = 1; row <= 12; row++) void'(asm_b1(asm_lw(6, 1, 64 * row)));
+  end
   asm_filler(30);
   asm_end();
 endfunction
 
-task automatic meet_trial(int word, int dma_delay, bit with_scrub, string what);
+// With busy_bank set, loads of other rows of the word's bank follow the store. They take
+// the bank in E1 at a higher rank than the drain, the DMA beat and the walk, so all three
+// wait on it together until the beat's second try or the drain's age wins it.
+task automatic meet_trial(int word, int dma_delay, bit with_scrub, string what,
+                          bit busy_bank = 0);
   int store_at;
   axi_burst burst;
   logic [31:0] count;
   prepare_memories(1000 + word + 7 * dma_delay);
-  asm_meet_store(4 * word);
+  asm_meet_store(4 * word, busy_bank);
   store_at = find_syllable(asm_sb(5, 1, 0));
   reset_core();
   load_program();
@@ -988,6 +996,11 @@ task automatic test_scrub_meet_drain_dma();
   meet_trial(base + step, dma_delay, 1, $sformatf("word %0d, DMA after %0d", base + step,
                                                   dma_delay));
   meet_trial(base + 3, 0, 0, "no scrubber");
+  /* verilator unroll_disable */
+  for (int step = -2; step <= 10; step++)
+  for (int dma_delay = 0; dma_delay <= 4; dma_delay += 2)
+  meet_trial(base + step, dma_delay, 1, $sformatf("word %0d, DMA after %0d, bank busy",
+                                                  base + step, dma_delay), 1);
 endtask
 
 // A load of a correctable word replays and its repair meets the scrubber on the same word.
