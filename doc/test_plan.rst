@@ -597,14 +597,14 @@ Registered control
 
 The E1 hold, the squash and the issue decision leave their units from flops,
 and a one-bundle buffer sits between D and R. These tests place programs so
-that the cycles in which that control acts late meet other events. They are
-written from the ports and the commit trace alone, so they run unchanged on
-any pipeline that keeps the instruction set's timing. Where an event must
-fall in a given cycle, the program or the upset is stepped over a range of
-cycles around it, and the cycles are taken from the commit stamps of the same
-run without the event. The buffer between D and R is full whenever R does not
-issue, so a bundle that waits for an operand with another bundle behind it
-fills it.
+that the cycles in which that control acts late meet other events. They see
+the core only through its ports, the commit trace and the memory arrays, so
+they run unchanged on any pipeline that keeps the instruction set's timing.
+Where an event must fall in a given cycle, the program or the upset is
+stepped over a range of cycles around it, and the cycles are taken from the
+commit stamps of the same run without the event. The buffer between D and R
+is full whenever R does not issue, so a bundle that waits for an operand with
+another bundle behind it fills it.
 
 .. list-table::
    :header-rows: 1

@@ -208,6 +208,7 @@ task automatic test_timing_dr_squash();
     for (int kind = STALL_LOAD; kind <= STALL_BASE; kind++)
       for (int gap = 0; gap < 5; gap++) begin
         int at;
+        string name;
         asm_clear();
         timing_setup();
         at = timing_error_bundle(source);
@@ -218,8 +219,8 @@ task automatic test_timing_dr_squash();
         asm_end();
         replay_baseline();
         timing_error_upset(source, at);
-        replay_case($sformatf("dr_squash_%s_stall%0d_gap%0d", timing_source_name(source), kind, gap
-                    ));
+        name = $sformatf("dr_squash_%s_stall%0d_gap%0d", timing_source_name(source), kind, gap);
+        replay_case(name);
       end
 endtask
 
@@ -234,20 +235,17 @@ int timing_checked_pcs[$];
 function automatic void timing_expect_penalty(string what);
   /* verilator unroll_disable */
   foreach (timing_checked_pcs[n]) begin
+    int pc = timing_checked_pcs[n];
     int found = 0;
+    int cost;
     /* verilator unroll_disable */
     for (int k = 0; k + 1 < iss_commit_pc.size(); k++) begin
-      if (int'(iss_commit_pc[k]) != timing_checked_pcs[n]) continue;
+      if (int'(iss_commit_pc[k]) != pc) continue;
       found++;
-      check(iss_commit_cycle[k+1] - iss_commit_cycle[k] - 1 <= 2, $sformatf(
-            "%s: transfer at %04h cost %0d cycles",
-            what,
-            timing_checked_pcs[n],
-            iss_commit_cycle[k+1] - iss_commit_cycle[k] - 1
-            ));
+      cost = int'(iss_commit_cycle[k+1] - iss_commit_cycle[k]) - 1;
+      check(cost <= 2, $sformatf("%s: transfer at %04h cost %0d cycles", what, pc, cost));
     end
-    check(found > 0, $sformatf("%s: transfer at %04h never committed", what, timing_checked_pcs[n]
-          ));
+    check(found > 0, $sformatf("%s: transfer at %04h never committed", what, pc));
   end
 endfunction
 
@@ -305,7 +303,7 @@ endtask
 
 // D/R BUFFER FULL WHEN AN INTERRUPT IS RAISED
 // Four bundles that wait in R, each with a bundle behind it, and the line raised at every
-// cycle from twelve before the first of them commits to the last commit of the four.
+// cycle from twelve before the first of them commits to four after the last one commits.
 task automatic test_timing_dr_irq();
   int first_at;
   int last_at;
@@ -424,13 +422,12 @@ task automatic timing_one_replay(string what, int first_at, int second_at);
         "%s: %0d scalar file events", what, iss_errcnt[LDSP_ARR_SRF]));
   check(iss_elog_info[1:0] == 2'b01, $sformatf("%s: ELOG_INFO %08h", what, iss_elog_info));
   check(first >= 0 && second >= 0, $sformatf("%s: a bundle did not commit", what));
-  if (first >= 0 && second >= 0)
-    check(iss_commit_replays[first] == 1 && iss_commit_replays[second] == 0, $sformatf(
-          "%s: bundles committed after %0d and %0d replays",
-          what,
-          iss_commit_replays[first],
-          iss_commit_replays[second]
-          ));
+  if (first >= 0 && second >= 0) begin
+    int replays_first = iss_commit_replays[first];
+    int replays_second = iss_commit_replays[second];
+    check(replays_first == 1 && replays_second == 0, $sformatf(
+          "%s: bundles committed after %0d and %0d replays", what, replays_first, replays_second));
+  end
   check(iss_traps == iss_irqs, $sformatf("%s: %0d traps", what, iss_traps - iss_irqs));
   expect_error_records();
 endtask
@@ -541,6 +538,7 @@ task automatic held_run(bit with_error, int bundle_at, int window, int scrub_ban
   axi_burst burst;
   int flipped = 0;
   logic [31:0] count;
+  logic [31:0] expected;
   replay_upsets.delete();
   if (with_error) replay_add(LDSP_ARR_PTCM, bundle_at, 72'h1 << 9);
   axi_abort();
@@ -595,12 +593,9 @@ task automatic held_run(bit with_error, int bundle_at, int window, int scrub_ban
   foreach (held_words[i])
     check(held_words[i] < 0, $sformatf("program word %0d not fixed by the walk", held_words[i]));
   read_errcnt(LDSP_ARR_PTCM, count);
-  check(count == iss_errcnt[LDSP_ARR_PTCM] + flipped, $sformatf(
-        "ERRCNT PTCM %0d, expected %0d replays and %0d scrubber fixes",
-        count,
-        iss_errcnt[LDSP_ARR_PTCM],
-        flipped
-        ));
+  expected = iss_errcnt[LDSP_ARR_PTCM] + flipped;
+  check(count == expected, $sformatf(
+        "ERRCNT PTCM %0d, expected %0d with %0d scrubber fixes", count, expected, flipped));
   apb_expect(LDSP_APB_REPLAYS, iss_replays);
   apb_expect(LDSP_APB_TREC_INFO, iss_trec_info);
 endtask
@@ -609,7 +604,7 @@ task automatic test_timing_ptcm_hold();
   int bundle_at;
   int at;
   longint detect;
-  int position;
+  int position = 0;
   int code_end;
   int covered[2] = '{0, 0};
   logic [31:0] stat;
