@@ -1411,6 +1411,73 @@ directed test, so that the RTL is shown to follow the rule that replaced it.
        with an interrupt pending. The interrupt must be taken in the handler
        after RFT at the latest (``replay_second_upset``).
 
+Timing redesign cases
+---------------------
+
+The registered squash, the registered bank decision and the D/R buffer move
+control events by one cycle. These directed tests pin the cases where that
+cycle could change an outcome or a figure. Each runs on the current RTL as
+well as on the redesign.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Test
+   * - A store four bundles behind a load that replays, with a taken branch
+       right behind the store
+     - The load P reads a correctable data word, the store S takes P's data,
+       uses it as its base, or stores P's vector. S and the branch are
+       squashed with P. Memory is read back by core loads after the branch
+       and over AXI, and must hold the model's values, with nothing at the
+       address the flipped pointer gives. The replay costs at most 12 cycles
+       (``dr2_squash_side_effects``).
+   * - Drain rate of whole-word vector stores
+     - Groups of one to eight aligned vector stores in a row, each followed
+       by a load of the last stored word, then loads of every stored line.
+       The span from the first store's commit to that load's commit may
+       grow by at most one cycle per added store, so the buffer drains one
+       entry per cycle. The span of eight stores is reported
+       (``dr2_drain_rate``).
+   * - A data TCM repair that meets a scrubber fix and DMA on its bank
+     - A vector load flags a correctable word in bank 7. The data walk at
+       INTERVAL 0 fixes another word of bank 7, and its enable is moved over
+       nine cycles so that the fix crosses the load's C cycle. A FIXED
+       partial DMA write and a FIXED DMA read on bank 7 are queued at six
+       offsets around the detection. Each run is measured against the same
+       run without the load's error and must cost at most 12 cycles, and
+       the worst case is reported (``dr2_dtcm_repair_dma``). On the current
+       RTL two cases cost 13 cycles (leads 38 and 39 with the DMA bursts
+       queued three cycles before the detection), so the test fails there.
+   * - A program TCM error in a bundle that spans two lines, with the next
+       bundle spanning the next two
+     - Bundle A starts in an even line with its first program word
+       correctable and ends in the next line, and bundle B runs into the
+       line after. The shift of B's commit is measured without DMA and with
+       a partial DMA beat on the even line bank at ten offsets around the
+       detection, and must be at most 12 cycles
+       (``dr2_ptcm_repair_next``).
+   * - A taken branch held behind a load-use stall
+     - The branch consumes a load, follows a consumer of it, or sits one
+       bundle further back, so it waits in R, in the D/R buffer or in D.
+       Every branch and target syllable of a line is used while full-beat
+       DMA writes stream into the program TCM. Each penalty must be exactly
+       2 cycles, measured as in ``scalar_branch_penalty``
+       (``dr2_branch_in_buffer``).
+   * - Bubbles from back-to-back squashes and E1 holds
+     - Nine bundles in a row each read one upset scalar, vector or
+       accumulator register and load from banks that FIXED DMA writes and
+       reads keep busy, at four DMA phases. The log and counters must match
+       the model, with no parity or refetch event and exactly the nine
+       replays (``dr2_bubble_parity``).
+   * - DMA against a full store buffer
+     - Odd-halfword vector stores fill the buffer beside a vector load
+       stream, while FIXED partial writes and FIXED reads hit banks of both
+       streams. The core must halt within its run alone plus 32 cycles per
+       memory access and end as the model, and no DMA beat may wait more
+       than 16 cycles beyond its idle latency (``dr2_dma_starve``).
+
 Mutants
 -------
 

@@ -448,6 +448,7 @@ module ldsp_tb;
   `include "ldsp_tests_cover.svh"
   `include "ldsp_tests_weak3.svh"
   `include "ldsp_tests_audit.svh"
+  `include "ldsp_tests_review2.svh"
 
   function automatic void prepare_memories(int seed);
     void'($urandom(seed));
@@ -481,6 +482,7 @@ module ldsp_tb;
     if (!known) cover_test(name, known);
     if (!known) weak3_test(name, known);
     if (!known) audit_test(name, known);
+    if (!known) review2_test(name, known);
     if (!known) fail($sformatf("unknown test %s", name));
   endtask
 
