@@ -665,11 +665,11 @@ Replay and repair
 
 A correctable error in a read of a bundle (a fetched word, a register or
 accumulator operand, a load or the check read of a sub-word store) never
-reaches software. In the cycle that the bundle reaches commit, it and every
-younger bundle are squashed, the event is logged with UE clear (ELOG and
-ERRCNT only, never TREC), REPLAYS counts, and the bundle is fetched again from
-its own PC. The word that the logged event names is repaired before the
-replayed bundle reads it again. Other correctable words that the same bundle
+reaches software. In the cycle that the bundle reaches commit, the event is
+logged with UE clear (ELOG and ERRCNT only, never TREC). In the next cycle the
+bundle and every younger one are squashed, REPLAYS counts, and the bundle is
+fetched again from its own PC. The word that the logged event names is
+repaired before the replayed bundle reads it again. Other correctable words that the same bundle
 read are found by the replayed bundle and replayed in turn.
 
 A repair reads the word again while holding its bank or port, corrects it and
@@ -683,7 +683,7 @@ A bundle replays at most twice in a row. A third correctable error on the same
 bundle, before it commits or traps, takes a precise trap with cause ECC and
 writes TREC with UE clear. From the detection of a replay until the replayed
 bundle commits or traps, halt requests and interrupts wait. Without new upsets
-a replayed bundle reaches commit eight cycles after the detection, or nine when
+a replayed bundle reaches commit nine cycles after the detection, or ten when
 a read-modify-write granted in the cycle before the detection still holds a
 program TCM line bank, plus any cycles its memory access is held in E1 by
 other requesters, so a single correctable error adds at most 12 cycles to a

@@ -38,9 +38,9 @@ Targets not met or not measured
   compiled without optimization and its one file is the longest part of
   every full build of that testbench.
 - The second entry of the repair sequencer is a missed line at top level, and
-  no top-level test can reach it. Replays are at least eight cycles apart,
-  because the replayed bundle is the next to commit, eight cycles after its
-  replay (``ctrl_replay_srf`` checks this). The repair of the head is granted
+  no top-level test can reach it. Replays are at least nine cycles apart,
+  because the replayed bundle is the next to commit, nine cycles after its
+  replay decision (``ctrl_replay_srf`` checks this). The repair of the head is granted
   within three cycles, because only a held bank, or on the program TCM the
   replay's own fetch, ranks above it. A second word therefore never waits
   there (``dv/unit/ctrl`` drives it with long grant delays).
@@ -103,7 +103,7 @@ Weaknesses found
   interface specification states.
 - The commit checker fails a bundle that commits while an enabled interrupt
   has been pending for more than six cycles. A replay holds interrupts for up
-  to eight cycles, so ``ctrl_replay_hold`` raises its interrupt three cycles
+  to nine cycles, so ``ctrl_replay_hold`` raises its interrupt three cycles
   after the replay, and ``replay_irq`` accepts the replayed bundle ahead of a
   pending interrupt.
 - The reference model does not predict the log after a fatal halt. It does

@@ -86,8 +86,9 @@ advance as follows:
 * E2 loads from E1 when E1 is not held, and otherwise gets a bubble.
 * E3 and C always load.
 * A squash from C (``cm_squash``, one cycle) empties every stage from F1 to
-  E3, discards store-buffer entries not yet committed, clears the scoreboard,
-  and restarts fetch at ``cm_restart_pc`` with the committed loop state.
+  C, discards store-buffer entries not yet committed, clears the scoreboard,
+  and restarts fetch at ``cm_restart_pc`` with the committed loop state. The
+  squash acts one cycle after C decides it (see Squash).
 
 E1 holds when a memory access in it:
 
@@ -513,6 +514,58 @@ bundle's data-read errors and any error in a later fetched word. Those are
 secondary errors: a corrected address register or an earlier fetched word may
 have sent the access to an address that was never meant to be read.
 
+Squash
+------
+
+C decides a squash (``squash_next``) for a refetch, an ECC error, an
+interrupt, a halt, a serializing commit (MTC, RFT, HALT) and throughout the
+halted state. The squash, the restart PC (``cm_restart_pc``) and the replay
+request (``cm_replay``) are flops, so they act in the cycle after the
+decision. In that cycle the bundle in C belongs to the squashed ones, and
+commit's own squash copy masks every outcome of C: commit, replay, repair,
+refetch, trap, interrupt and halt entry, log, counters and trace. Commit
+writes no control state in that cycle, so fetch takes the committed loop
+registers (``cm_ls0`` to ``cm_lc1``) straight from their words.
+
+Each consuming unit has its own squash copy, a voted triple of
+``ldsp_tmr_reg``, so no copy drives more than one unit and one upset cannot
+split a bundle between units.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Signal in ``ldsp_core``
+     - Consumer
+     - Triple in ``u_commit``
+   * - ``cm_squash_fetch``
+     - ``u_fetch``
+     - ``u_squash_fetch``
+   * - ``cm_squash_decode``
+     - ``u_decode``
+     - ``u_squash_decode``
+   * - ``cm_squash_issue``
+     - ``u_issue``
+     - ``u_squash_issue``
+   * - ``cm_squash_scalar``
+     - ``u_scalar``
+     - ``u_squash_scalar``
+   * - ``cm_squash_vmac``
+     - ``u_vmac``
+     - ``u_squash_vmac``
+   * - ``cm_squash_valu``
+     - ``u_valu``
+     - ``u_squash_valu``
+   * - ``cm_squash_lsu``
+     - ``u_lsu``
+     - ``u_squash_lsu``
+   * - ``cm_squash``
+     - commit, bound checkers
+     - ``u_squash_commit``
+   * - ``cm_replay``
+     - fetch, program TCM, repair, error control
+     - ``u_replay``
+
 Replay and repair
 -----------------
 
@@ -520,23 +573,25 @@ A correctable error is handled without software by squashing the bundle,
 repairing the word and fetching the bundle again.
 
 * Cycle t: C finds that the first-ranked error of the bundle is correctable
-  (``cm_replay``). The bundle and all younger ones are squashed, fetch
-  restarts at the bundle's PC (the committed PC), the event is logged without
-  a trap record, REPLAYS counts, and interrupts and halt requests are held.
-  C hands the logged word (array and location) to the repair sequencer
-  (``ldsp_repair``).
-* Cycle t + 1: the replay's redirect fetch reads the bundle's line and the
+  (``cm_trc_replay``). The event is logged without a trap record, and
+  interrupts and halt requests are held from this cycle on.
+* Cycle t + 1: the registered squash and replay request (``cm_replay``) act.
+  The bundle and all younger ones are squashed, the bundle now in C does
+  nothing, fetch restarts at the bundle's PC (the committed PC), REPLAYS
+  counts, and C hands the logged word (array and location) to the repair
+  sequencer (``ldsp_repair``).
+* Cycle t + 2: the replay's redirect fetch reads the bundle's line and the
   next one at the second rank of the program TCM arbiter.
-* Register files (t + 1): the pipeline is empty, so the sequencer re-reads
+* Register files (t + 2): the pipeline is empty, so the sequencer re-reads
   the word through a read port of the file, and the file writes the
   corrected code word at the end of that cycle if the re-read is still
-  correctable. The replayed bundle reads the file in R at t + 4.
-* Data TCM (from t + 1): the sequencer requests a repair at the second rank
+  correctable. The replayed bundle reads the file in R at t + 5.
+* Data TCM (from t + 2): the sequencer requests a repair at the second rank
   of the bank arbiter. The bank reads the word, holds itself, and two cycles
   after the grant writes the corrected word if the read was correctable. A
-  load of the replayed bundle reaches E1 at t + 5 and holds while the bank
+  load of the replayed bundle reaches E1 at t + 6 and holds while the bank
   is held, so it always reads the repaired word.
-* Program TCM (from t + 1): the repair of a fetched word ranks below the
+* Program TCM (from t + 2): the repair of a fetched word ranks below the
   replay's redirect fetch and starts once that fetch has been granted. The
   fetch unit decodes the code words of every bundle that D takes and keeps
   the raw and the corrected code word of the first failing word, with its
@@ -547,9 +602,9 @@ repairing the word and fetching the bundle again.
   repair, and a loop body fetched again before the repair lands is
   corrected in the same way. The F2 path gains only the 72-bit compare with
   the kept raw word and one mux, in parallel with the line swap. DMA and the
-  scrubber stay off the program TCM from t until the replay's lines are
+  scrubber stay off the program TCM from t + 1 until the replay's lines are
   read.
-* Cycle t + 8: the replayed bundle reaches C. Absent new upsets it commits,
+* Cycle t + 9: the replayed bundle reaches C. Absent new upsets it commits,
   and the hold ends. If a repair found the word uncorrectable (a second
   upset), the replayed read is uncorrectable too, the bundle traps, and the
   hold ends as well.
@@ -559,8 +614,8 @@ finds a correctable error a third time before it commits or traps takes a
 precise ECC trap instead, logged with UE clear and written to TREC, so a
 bundle makes progress even when a repair cannot clear its error. The count
 survives a refetch of the replayed bundle and clears when a bundle commits,
-traps or the core enters the fatal halt. ``cm_replay_hold`` is ``cm_replay``
-or a nonzero count. Halt requests and interrupts are gated by the count
+traps or the core enters the fatal halt. ``cm_replay_hold`` is the replay
+decision or a nonzero count. Halt requests and interrupts are gated by the count
 itself, so in the cycle in which the replayed bundle commits they still wait,
 and they act before the next bundle. A CTRL.HALT written during a replay
 stays pending until then.
@@ -572,7 +627,10 @@ TREC, and ``cm_replay`` steps REPLAYS. The commit trace marks it with
 
 The sequencer takes the array and location of the logged word with
 ``cm_replay`` and drives the ports below. Flop-file repairs need no grant and
-take exactly cycle t + 1. TCM repairs wait for their bank.
+take exactly cycle t + 2. TCM repairs wait for their bank. The three flop-file
+requests and the two queue valid bits are voted triples (``u_flop_req`` and
+``u_entry_v`` in ``u_repair``), so an upset cannot start a repair under a
+bundle.
 
 .. list-table::
    :header-rows: 1
@@ -583,35 +641,35 @@ take exactly cycle t + 1. TCM repairs wait for their bank.
      - Timing
    * - ``rp_srf_req``, ``rp_srf_idx``
      - 1, 5
-     - high in t + 1 only, register index
+     - high in t + 2 only, register index
    * - ``rp_vrf_req``, ``rp_vrf_idx``
      - 1, 7
-     - high in t + 1 only, index * 8 + granule
+     - high in t + 2 only, index * 8 + granule
    * - ``rp_acc_req``, ``rp_acc_idx``
      - 1, 6
-     - high in t + 1 only, index * 16 + lane
+     - high in t + 2 only, index * 16 + lane
    * - ``rp_dt_req``, ``rp_dt_bank``, ``rp_dt_row``, ``dt_rp_gnt``
      - 1, 4, 10, 1
-     - from t + 1, held with its bank and row until the grant cycle
+     - from t + 2, held with its bank and row until the grant cycle
    * - ``rp_pt_req``, ``rp_pt_addr``, ``pt_rp_gnt``
      - 1, 12, 1
-     - from t + 1, 64-bit word index, held until the grant cycle
+     - from t + 2, 64-bit word index, held until the grant cycle
 
 A flop file reads the repair word through a port it already has: port 0 of
 the scalar and vector files and the single port of the accumulators. R and
-E2 are empty in t + 1, so nothing else uses the port then. The address mux
+E2 are empty in t + 2, so nothing else uses the port then. The address mux
 selects on the sequencer's request flop, so the R-stage and E2 read paths
 gain one 2:1 mux level and no new decoder. The vector file picks the granule
 and the accumulator file the lane among the port's decoders. The file writes
 the decoder's corrected data and check bits only when the read was
 correctable. A commit write to the same word would win, but C is empty in
-t + 1, and an injection in the same cycle flips the word after the repair.
+t + 2, and an injection in the same cycle flips the word after the repair.
 
 TCM repairs wait in a two-entry queue in replay order, and only the head
 requests its bank, so one TCM repair is in flight at a time. A replay of a
 word that is already queued adds no entry, because the queued repair re-reads
-the word after that replay's read. Replays come at least eight cycles apart,
-since a replayed bundle needs eight cycles to reach C again, while the bank
+the word after that replay's read. Replays come at least nine cycles apart,
+since a replayed bundle needs nine cycles to reach C again, while the bank
 word model bounds the wait of a repair for its bank to two cycles. The head
 has therefore been granted before the next replay, and the second entry is
 margin. ``dv/bind/ldsp_repair_sva.sv`` asserts that the queue never
@@ -625,14 +683,15 @@ never carries data from the original read, so a write that reached the word
 in between is kept.
 
 Replay progress is bounded. Without new upsets the replayed bundle commits
-at t + 8 + F + H, where F (0 or 1) is the cycle the replay fetch waits for a
-program TCM read-modify-write granted in the cycle before t, and H counts
-the cycles its memory access holds in E1 (``replay_ptcm_dma`` measures 9 in
-``make test``, every other replay test 8). If the repair cannot clear the
-error, the bundle replays once more and traps on the third error, so the
-hold ends at most 18 + H1 + H2 cycles after the first detection. With the
-longest E1 wait of the bank word model (9 cycles) that is 36 cycles. A refetch for a parity or PC error in
-between adds eight cycles, and it needs a new upset.
+at t + 9 + F + H, where F (0 or 1) is the cycle the replay fetch waits for a
+program TCM read-modify-write granted in the cycle before the squash, and H
+counts the cycles its memory access holds in E1 (``replay_ptcm_dma`` measures
+10 in ``make test``, every other replay test 9). If the repair cannot clear
+the error, the bundle replays once more and traps on the third error, so the
+hold ends at most 20 + H1 + H2 cycles after the first detection. With the
+longest E1 wait of the bank word model (9 cycles) that is 38 cycles. A
+refetch for a parity or PC error in between adds nine cycles, and it needs a
+new upset.
 
 The committed control words report up to two failing words per cycle to error
 control, the lowest uncorrectable one first and then the lowest remaining

@@ -131,7 +131,7 @@ Top-level directed tests
        MAC then read-out chain
    * - ``ctrl_replay_srf``
      - correctable scalar register reads replay once, the replayed bundle
-       commits eight cycles after the replay, the registers are rewritten
+       commits nine cycles after the replay decision, the registers are rewritten
        clean, and the end bundle of a single-pass inner loop replays with the
        outer loop active
    * - ``ctrl_replay_hold``

@@ -4,6 +4,8 @@ module ldsp_commit_sva (
     input logic        rst_n,
     input logic        cm_commit_c,
     input logic        cm_squash,
+    input logic [ 6:0] cm_squash_copies,
+    input logic        squash_next,
     input logic [14:0] cm_restart_pc,
     input logic        cm_halted,
     input logic        cm_fatal,
@@ -33,10 +35,18 @@ module ldsp_commit_sva (
 
   // Trap entry and a start from halt also write control state, and both squash.
   a_ctrl_write_needs_commit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (|cr_we) |-> (cm_commit_c || cm_squash));
+  assert property (@(posedge clk) disable iff (!rst_n) (|cr_we) |-> (cm_commit_c || squash_next));
 
   // SQUASH
+  a_squash_one_cycle_after_decision :
+  assert property (@(posedge clk) disable iff (!rst_n) squash_next |=> cm_squash);
+
+  a_squash_masks_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) cm_squash |-> !cm_commit_c && !cm_trc_v);
+
+  a_squash_copies_agree :
+  assert property (@(posedge clk) disable iff (!rst_n) cm_squash_copies == {7{cm_squash}});
+
   a_squash_empties_younger :
   assert property (@(posedge clk) disable iff (!rst_n)
     cm_squash |=> !dec_v_r && !iss_v_e1 && !iss_v_e2 && !iss_v_e3 && !iss_v_c);
@@ -64,8 +74,7 @@ module ldsp_commit_sva (
     !(cm_commit_c && (cm_trc_trap || cm_trc_irq || cm_trc_refetch)));
 
   a_trace_matches_commit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cm_trc_commit == cm_commit_c);
+  assert property (@(posedge clk) disable iff (!rst_n) cm_trc_commit == cm_commit_c);
 
   a_fatal_is_sticky :
   assert property (@(posedge clk) disable iff (!rst_n) cm_fatal |=> cm_fatal && cm_halted);
@@ -73,28 +82,38 @@ module ldsp_commit_sva (
 endmodule
 
 bind ldsp_core ldsp_commit_sva u_commit_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .cm_commit_c   (cm_commit_c),
-    .cm_squash     (cm_squash),
-    .cm_restart_pc (cm_restart_pc),
-    .cm_halted     (cm_halted),
-    .cm_fatal      (cm_fatal),
-    .dec_v_r       (dec_v_r),
-    .iss_v_e1      (iss_v_e1),
-    .iss_v_e2      (iss_v_e2),
-    .iss_v_e3      (iss_v_e3),
-    .iss_v_c       (iss_v_c),
-    .srf_we        (srf_we),
-    .vrf_we        (vrf_we),
-    .acc_we        (vm_acc_we_c),
-    .cr_we         (u_commit.cr_we),
-    .cm_trc_v      (cm_trc_v),
-    .cm_trc_commit (cm_trc_commit),
-    .cm_trc_trap   (cm_trc_trap),
-    .cm_trc_irq    (cm_trc_irq),
+    .clk(clk),
+    .rst_n(rst_n),
+    .cm_commit_c(cm_commit_c),
+    .cm_squash(cm_squash),
+    .cm_squash_copies({
+      cm_squash_fetch,
+      cm_squash_decode,
+      cm_squash_issue,
+      cm_squash_scalar,
+      cm_squash_vmac,
+      cm_squash_valu,
+      cm_squash_lsu
+    }),
+    .squash_next(u_commit.squash_next),
+    .cm_restart_pc(cm_restart_pc),
+    .cm_halted(cm_halted),
+    .cm_fatal(cm_fatal),
+    .dec_v_r(dec_v_r),
+    .iss_v_e1(iss_v_e1),
+    .iss_v_e2(iss_v_e2),
+    .iss_v_e3(iss_v_e3),
+    .iss_v_c(iss_v_c),
+    .srf_we(srf_we),
+    .vrf_we(vrf_we),
+    .acc_we(vm_acc_we_c),
+    .cr_we(u_commit.cr_we),
+    .cm_trc_v(cm_trc_v),
+    .cm_trc_commit(cm_trc_commit),
+    .cm_trc_trap(cm_trc_trap),
+    .cm_trc_irq(cm_trc_irq),
     .cm_trc_refetch(cm_trc_refetch),
-    .cm_trc_st_v   (cm_trc_st_v),
-    .cm_trc_pc     (cm_trc_pc),
+    .cm_trc_st_v(cm_trc_st_v),
+    .cm_trc_pc(cm_trc_pc),
     .cm_trc_next_pc(cm_trc_next_pc)
 );

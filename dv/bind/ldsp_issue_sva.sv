@@ -34,14 +34,15 @@ module ldsp_issue_sva (
     iss_issue_r |-> ((dec_srd_en_r & dec_srd_stage_r & sbusy_r & ~shit_r) == 6'd0));
 
   // A producer still short of C at issue must be on the forward bus in the
-  // consumer's first E1 cycle.
+  // consumer's first E1 cycle. A producer that leaves C without committing
+  // is missing there, and the squash of the next cycle removes the consumer.
   a_e1_scalar_on_bus :
-  assert property (@(posedge clk) disable iff (!rst_n || cm_squash)
-    iss_issue_r |=> ((sbusy_e1_q & ~shit_e1) == 6'd0));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    iss_issue_r ##1 (!cm_squash && (sbusy_e1_q & ~shit_e1) != 6'd0) |=> cm_squash);
 
   a_e1_vector_on_bus :
-  assert property (@(posedge clk) disable iff (!rst_n || cm_squash)
-    iss_issue_r |=> ((vbusy_e1_q & ~vhit_e1) == 5'd0));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    iss_issue_r ##1 (!cm_squash && (vbusy_e1_q & ~vhit_e1) != 5'd0) |=> cm_squash);
 
   // SCOREBOARD
   a_squash_clears_scoreboard :

@@ -3,6 +3,7 @@ module ldsp_repair_sva (
     input logic        clk,
     input logic        rst_n,
     input logic        cm_replay,
+    input logic        take_replay,
     input logic [ 3:0] cm_rep_array,
     input logic        cm_replay_hold,
     input logic        cm_squash,
@@ -53,26 +54,32 @@ module ldsp_repair_sva (
   localparam logic [3:0] ArrDtcm = 4'd7;
 
   // REPLAY AT COMMIT
+  // The request and the squash leave commit one cycle after the decision.
+  a_replay_request_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) take_replay |=> cm_replay);
+
   a_replay_squashes :
   assert property (@(posedge clk) disable iff (!rst_n)
     cm_replay |-> cm_squash && !cm_commit_c && !cm_trc_trap);
 
   a_replay_restarts_at_bundle :
-  assert property (@(posedge clk) disable iff (!rst_n) cm_replay |-> cm_restart_pc == cm_trc_pc);
+  assert property (@(posedge clk) disable iff (!rst_n) cm_replay |-> cm_restart_pc == $past(
+      cm_trc_pc
+  ));
 
   a_replay_logged_without_trap :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cm_replay |-> cm_ev_valid && !cm_ev_ue && !cm_ev_trap);
+    take_replay |-> cm_ev_valid && !cm_ev_ue && !cm_ev_trap);
 
   a_replay_count_range :
   assert property (@(posedge clk) disable iff (!rst_n) replay_count <= 2'd2);
 
   a_replay_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) cm_replay |-> replay_count < 2'd2);
+  assert property (@(posedge clk) disable iff (!rst_n) take_replay |-> replay_count < 2'd2);
 
   // REPLAY HOLD
   a_hold_starts_with_replay :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(cm_replay_hold) |-> cm_replay);
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(cm_replay_hold) |-> take_replay);
 
   a_hold_ends_at_outcome :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -80,7 +87,7 @@ module ldsp_repair_sva (
 
   a_hold_clears_after_outcome :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cm_replay_hold && (cm_commit_c || cm_trc_trap || cm_fatal_ev) |=> !cm_replay_hold || cm_replay);
+    cm_replay_hold && (cm_commit_c || cm_trc_trap || cm_fatal_ev) |=> !cm_replay_hold || take_replay);
 
   a_hold_blocks_halt_and_irq :
   assert property (@(posedge clk) disable iff (!rst_n) cm_replay_hold |-> !take_halt && !cm_trc_irq);
@@ -162,6 +169,7 @@ bind ldsp_core ldsp_repair_sva u_repair_sva (
     .clk            (clk),
     .rst_n          (rst_n),
     .cm_replay      (cm_replay),
+    .take_replay    (u_commit.take_replay),
     .cm_rep_array   (cm_rep_array),
     .cm_replay_hold (cm_replay_hold),
     .cm_squash      (cm_squash),

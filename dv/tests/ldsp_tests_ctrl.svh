@@ -6,8 +6,8 @@ task automatic ctrl_wait_replay(output longint at, output logic [14:0] pc, input
     @(posedge clk);
     #1;
     waited++;
-  end while (!u_core.cm_replay && waited < limit);
-  check(u_core.cm_replay === 1'b1, "no replay seen");
+  end while (!u_core.cm_trc_replay && waited < limit);
+  check(u_core.cm_trc_replay === 1'b1, "no replay seen");
   at = cycle;
   pc = u_core.cm_trc_pc;
 endtask
@@ -80,7 +80,7 @@ task automatic test_ctrl_replay_srf();
   ctrl_wait_replay(replay_at, replay_pc);
   check(replay_pc == 15'(read_at), $sformatf("replay at %04h, expected %04h", replay_pc, read_at));
   ctrl_wait_commit(commit_at);
-  check(commit_at - replay_at == 8, $sformatf(
+  check(commit_at - replay_at == 9, $sformatf(
         "replayed bundle committed %0d cycles after the replay", commit_at - replay_at));
   check(u_core.cm_trc_pc == 15'(read_at), "the first commit after the replay is another bundle");
   ctrl_wait_replay(replay_at, replay_pc);

@@ -28,10 +28,8 @@ always @(posedge clk) begin
     end
     if (u_core.cm_squash && !halted && ready && !sent)
       redirect_squash_same[u_core.cm_replay]++;
-    if (u_core.cm_squash && !halted && sent) begin
-      redirect_squash_wait[u_core.cm_replay]++;
-      if (u_core.cm_trc_irq) redirect_irq_wait++;
-    end
+    if (u_core.cm_squash && !halted && sent) redirect_squash_wait[u_core.cm_replay]++;
+    if (u_core.cm_trc_irq && sent) redirect_irq_wait++;
     if (sent && u_core.u_commit.take_halt) redirect_halt_wait++;
   end
 end
@@ -260,14 +258,19 @@ task automatic test_redirect_squash();
   /* verilator unroll_disable */
   for (int replay = 0; replay < 2; replay++) begin
     /* verilator unroll_disable */
-    for (int place = 0; place < 4; place++) begin
+    for (int place = 0; place < 5; place++) begin
       /* verilator unroll_disable */
       for (int kind = 0; kind < 3; kind++) begin
         int word = (REDIRECT_DATA + 'h800 + 'h40 * index) / 4;
         logic [31:0] squasher = replay ? asm_lw(22, 8, 'h800 + 'h40 * index) : asm_trap(1);
         asm_filler(4);
         // place 0 to 2 puts the squasher 3, 2 or 1 bundles ahead of the held load, place 3
-        // makes the store itself the squasher
+        // makes the store itself the squasher, and place 4 puts it 4 bundles ahead, because
+        // the squash acts one cycle after the decision
+        if (place == 4) begin
+          void'(asm_b1(squasher));
+          asm_filler(1);
+        end
         if (place == 0) void'(asm_b1(squasher));
         void'(asm_b1(asm_sw(20, 8, 'h40 * (index % 8))));
         if (place == 1) void'(asm_b1(squasher));
@@ -383,7 +386,7 @@ task automatic test_redirect_irq_halt();
     wait_until_halted(200);
     #1 halt_in = 1'b0;
     repeat (4) @(posedge clk);
-    u_apb.write_ok(LDSP_APB_CTRL, 32'h1);
+    start_core();
     wait_until_halted(5000);
     settle();
     compare_state();

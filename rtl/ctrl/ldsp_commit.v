@@ -115,7 +115,14 @@ module ldsp_commit (
     // PIPELINE CONTROL
     output wire        cm_commit_c,
     output wire        cm_squash,
-    output wire [14:0] cm_restart_pc,
+    output wire        cm_squash_fetch,
+    output wire        cm_squash_decode,
+    output wire        cm_squash_issue,
+    output wire        cm_squash_scalar,
+    output wire        cm_squash_vmac,
+    output wire        cm_squash_valu,
+    output wire        cm_squash_lsu,
+    output reg  [14:0] cm_restart_pc,
     output wire        cm_fetch_en,
     output wire [14:0] cm_ls0,
     output wire [14:0] cm_le0,
@@ -155,8 +162,8 @@ module ldsp_commit (
 
     // REPLAY
     output wire        cm_replay,
-    output wire [ 3:0] cm_rep_array,
-    output wire [31:0] cm_rep_addr,
+    output reg  [ 3:0] cm_rep_array,
+    output reg  [31:0] cm_rep_addr,
     output wire        cm_replay_hold,
 
     // COMMIT TRACE
@@ -292,11 +299,13 @@ module ldsp_commit (
   reg [2:0] loop_hist_q;  // loop registers changed 1, 2 and 3 cycles ago
   reg [1:0] replay_count_q;  // replays of the bundle at the committed PC
 
+  wire squashed;  // the squash decided last cycle is acting
+
   wire running = !halted_q;
   wire halt_req = sync_halt || halt_pend_q || apb_halt_req;
   wire run_req = ((sync_run && !run_prev_q) || apb_run_req) && halted_q && !fatal_q && !cr_ue &&
       !halt_req;
-  wire bundle = iss_v_c && running;
+  wire bundle = iss_v_c && running && !squashed;
 
   // REFETCH CHECKS
   wire parity_err = iss_par_err_c || sc_par_err_c || ls_par_err_c || vm_par_err_c || va_par_err_c;
@@ -349,8 +358,8 @@ module ldsp_commit (
   wire ecc_replay = ecc_err && !first_ue && !replay_limit;
 
   // OUTCOME
-  // Halt requests and interrupts wait while a replayed bundle is on its way
-  // back to C, so the replay cannot be overtaken.
+  // Halt requests and interrupts wait from the replay decision until the
+  // replayed bundle commits or traps, so the replay cannot be overtaken.
   wire ctrl_fatal = cr_ue && !fatal_q;
   wire take_refetch = bundle && !ctrl_fatal && refetch;
   wire take_error = bundle && !ctrl_fatal && !refetch && exception;
@@ -359,7 +368,7 @@ module ldsp_commit (
   wire quiet = !ctrl_fatal && !(bundle && (refetch || exception));
   wire halt_act = halt_req && !replay_busy;
   wire irq_act = irq_pending && !replay_busy;
-  wire take_halt = running && halt_act && quiet;
+  wire take_halt = running && !squashed && halt_act && quiet;
   wire take_irq = bundle && quiet && !halt_act && irq_act;
   wire trap_entry = take_exc || take_irq;
   wire nested_fatal = trap_entry && in_entry_q;
@@ -369,8 +378,9 @@ module ldsp_commit (
   wire halt_now = take_halt || (commit && sc_halt_c) || enter_fatal;
 
   // The squash does not wait for the choice between replay and trap.
+  wire squash_next = halted_q || take_refetch || take_error || take_irq || halt_now || serialize;
+
   assign cm_commit_c = commit;
-  assign cm_squash   = halted_q || take_refetch || take_error || take_irq || halt_now || serialize;
   assign cm_fetch_en = running;
 
   // SUCCESSOR AND LOOP RULE
@@ -471,10 +481,6 @@ module ldsp_commit (
     end
   end
 
-  function automatic [XLen-1:0] next_word(input [4:0] index);
-    next_word = cr_we[index] ? cr_wdata[index*XLen+:XLen] : cr_rdata[index*XLen+:XLen];
-  endfunction
-
   function automatic [PcW-1:0] next_pc_field(input [4:0] index);
     next_pc_field = cr_we[index] ? cr_wdata[index*XLen+:PcW] : cr_rdata[index*XLen+:PcW];
   endfunction
@@ -517,18 +523,90 @@ module ldsp_commit (
     end
   end
 
-  // FETCH RESTART AND COMMITTED VALUES
-  // Fetch samples the loop registers only with cm_squash, so it gets the
-  // values that this cycle writes.
+  // SQUASH AND REPLAY REQUEST
+  // Each consumer has its own voted copy, so one upset cannot split a bundle
+  // between units. The commit copy masks every outcome of the bundle in C.
   wire [PcW-1:0] next_pc = next_pc_field(WordPc[4:0]);
 
-  assign cm_restart_pc = next_pc;
-  assign cm_ls0 = next_pc_field(LDSP_CR_LS0);
-  assign cm_le0 = next_pc_field(LDSP_CR_LE0);
-  assign cm_lc0 = next_word(LDSP_CR_LC0);
-  assign cm_ls1 = next_pc_field(LDSP_CR_LS1);
-  assign cm_le1 = next_pc_field(LDSP_CR_LE1);
-  assign cm_lc1 = next_word(LDSP_CR_LC1);
+  ldsp_tmr_reg u_squash_commit (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (squash_next),
+      .q_o  (squashed)
+  );
+
+  ldsp_tmr_reg u_squash_fetch (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (squash_next),
+      .q_o  (cm_squash_fetch)
+  );
+
+  ldsp_tmr_reg u_squash_decode (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (squash_next),
+      .q_o  (cm_squash_decode)
+  );
+
+  ldsp_tmr_reg u_squash_issue (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (squash_next),
+      .q_o  (cm_squash_issue)
+  );
+
+  ldsp_tmr_reg u_squash_scalar (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (squash_next),
+      .q_o  (cm_squash_scalar)
+  );
+
+  ldsp_tmr_reg u_squash_vmac (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (squash_next),
+      .q_o  (cm_squash_vmac)
+  );
+
+  ldsp_tmr_reg u_squash_valu (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (squash_next),
+      .q_o  (cm_squash_valu)
+  );
+
+  ldsp_tmr_reg u_squash_lsu (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (squash_next),
+      .q_o  (cm_squash_lsu)
+  );
+
+  ldsp_tmr_reg u_replay (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (take_replay),
+      .q_o  (cm_replay)
+  );
+
+  assign cm_squash = squashed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cm_restart_pc <= {PcW{1'b0}};
+    else if (squash_next) cm_restart_pc <= next_pc;
+  end
+
+  // COMMITTED LOOP AND AGU VALUES
+  // Fetch samples the loop registers only with its squash copy. Commit writes
+  // nothing in that cycle, so the stored values are the committed ones.
+  assign cm_ls0 = ls0;
+  assign cm_le0 = le0;
+  assign cm_lc0 = lc0;
+  assign cm_ls1 = ls1;
+  assign cm_le1 = le1;
+  assign cm_lc1 = lc1;
   assign cm_am0 = cr_rdata[LDSP_CR_AM0*XLen+:XLen];
   assign cm_ab0 = cr_rdata[LDSP_CR_AB0*XLen+:XLen];
   assign cm_al0 = cr_rdata[LDSP_CR_AL0*XLen+:XLen];
@@ -666,13 +744,21 @@ module ldsp_commit (
   end
 
   // A refetch logs the committed PC, because the carried copy may be the one that failed.
-  assign cm_ev_pc = take_refetch ? pc : iss_pc_c;
+  assign cm_ev_pc   = take_refetch ? pc : iss_pc_c;
   assign cm_ev_trap = take_exc && ecc_err;
 
-  // REPLAY OUTPUTS
-  assign cm_replay = take_replay;
-  assign cm_rep_array = first_read[ErrW-2-:4];
-  assign cm_rep_addr = first_read[8+:XLen];
+  // REPLAY LOCATION
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cm_rep_array <= 4'd0;
+      cm_rep_addr  <= {XLen{1'b0}};
+    end else if (take_replay) begin
+      cm_rep_array <= first_read[ErrW-2-:4];
+      cm_rep_addr  <= first_read[8+:XLen];
+    end
+  end
+
+  // REPLAY HOLD
   assign cm_replay_hold = take_replay || replay_busy;
 
   // CONTROL STATE UPSET EVENTS

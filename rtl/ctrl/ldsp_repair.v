@@ -9,12 +9,12 @@ module ldsp_repair (
     input wire [15:0] cm_rep_addr,   // low half of the logged location
 
     // FLOP FILES, one cycle after the replay
-    output reg       rp_srf_req,
-    output reg [4:0] rp_srf_idx,
-    output reg       rp_vrf_req,
-    output reg [6:0] rp_vrf_idx,  // index*8+granule
-    output reg       rp_acc_req,
-    output reg [5:0] rp_acc_idx,  // index*16+lane
+    output wire       rp_srf_req,
+    output reg  [4:0] rp_srf_idx,
+    output wire       rp_vrf_req,
+    output reg  [6:0] rp_vrf_idx,  // index*8+granule
+    output wire       rp_acc_req,
+    output reg  [5:0] rp_acc_idx,  // index*16+lane
 
     // DATA TCM
     output wire       rp_dt_req,
@@ -37,24 +37,32 @@ module ldsp_repair (
 
   // FLOP FILE REPAIRS
   // The pipeline is empty in the cycle after a replay, so the file re-reads
-  // and rewrites the word through a borrowed read port at once.
+  // and rewrites the word through a borrowed read port at once. The requests
+  // are voted, because a lone request would rewrite a word under a bundle.
+  wire [2:0] flop_req_next = {
+    cm_replay && (cm_rep_array == LDSP_ARR_ACC),
+    cm_replay && (cm_rep_array == LDSP_ARR_VRF),
+    cm_replay && (cm_rep_array == LDSP_ARR_SRF)
+  };
+
+  ldsp_tmr_reg #(
+      .WIDTH(3)
+  ) u_flop_req (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (flop_req_next),
+      .q_o  ({rp_acc_req, rp_vrf_req, rp_srf_req})
+  );
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rp_srf_req <= 1'b0;
       rp_srf_idx <= 5'd0;
-      rp_vrf_req <= 1'b0;
       rp_vrf_idx <= 7'd0;
-      rp_acc_req <= 1'b0;
       rp_acc_idx <= 6'd0;
-    end else begin
-      rp_srf_req <= cm_replay && (cm_rep_array == LDSP_ARR_SRF);
-      rp_vrf_req <= cm_replay && (cm_rep_array == LDSP_ARR_VRF);
-      rp_acc_req <= cm_replay && (cm_rep_array == LDSP_ARR_ACC);
-      if (cm_replay) begin
-        rp_srf_idx <= cm_rep_addr[4:0];
-        rp_vrf_idx <= cm_rep_addr[6:0];
-        rp_acc_idx <= cm_rep_addr[5:0];
-      end
+    end else if (cm_replay) begin
+      rp_srf_idx <= cm_rep_addr[4:0];
+      rp_vrf_idx <= cm_rep_addr[6:0];
+      rp_acc_idx <= cm_rep_addr[5:0];
     end
   end
 
@@ -66,7 +74,7 @@ module ldsp_repair (
   wire new_pt = (cm_rep_array == LDSP_ARR_PTCM);
   wire [WordW-1:0] new_word = new_pt ? {2'b00, cm_rep_addr[14:3]} : cm_rep_addr[15:2];
 
-  reg [1:0] entry_v_q;
+  wire [1:0] entry_v_q;  // voted, the head valid is the TCM request
   reg [1:0] entry_pt_q;
   reg [WordW-1:0] head_word_q;
   reg [WordW-1:0] tail_word_q;
@@ -82,9 +90,17 @@ module ldsp_repair (
   wire push_head = push && !head_left;
   wire push_tail = push && head_left && !tail_left;
 
+  ldsp_tmr_reg #(
+      .WIDTH(2)
+  ) u_entry_v (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  ({tail_left || push_tail, head_left || push_head}),
+      .q_o  (entry_v_q)
+  );
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      entry_v_q   <= 2'b00;
       entry_pt_q  <= 2'b00;
       head_word_q <= {WordW{1'b0}};
       tail_word_q <= {WordW{1'b0}};
@@ -101,9 +117,6 @@ module ldsp_repair (
         entry_pt_q[1] <= new_pt;
         tail_word_q   <= new_word;
       end
-
-      entry_v_q[0] <= head_left || push_head;
-      entry_v_q[1] <= tail_left || push_tail;
     end
   end
 

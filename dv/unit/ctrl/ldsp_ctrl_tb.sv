@@ -213,6 +213,24 @@ module ldsp_ctrl_tb;
     check(expected.size() == 0, "waiting repairs not served");
   endtask
 
+  // VOTED REQUESTS
+  // One copy of a request flop raised alone, or dropped under a replay, changes nothing.
+  task automatic test_voted_requests();
+    step(2);
+    u_repair.u_flop_req.copy1_q = 3'b111;
+    u_repair.u_entry_v.copy2_q  = 2'b11;
+    #1;
+    check(!rp_srf_req && !rp_vrf_req && !rp_acc_req, "one copy raised a flop repair");
+    check(!rp_dt_req && !rp_pt_req, "one copy raised a TCM repair");
+    step();
+    check(!rp_srf_req && !rp_vrf_req && !rp_acc_req, "a flipped copy was not rewritten");
+    replay(LDSP_ARR_SRF, 16'h0007);
+    u_repair.u_flop_req.copy0_q = 3'b000;
+    #1;
+    check(rp_srf_req && rp_srf_idx == 5'd7, "one dropped copy lost the scalar repair");
+    step(12);
+  endtask
+
   // SCALAR FILE
   logic [ 29:0] srf_raddr = '0;
   logic [191:0] srf_rdata;
@@ -632,6 +650,7 @@ module ldsp_ctrl_tb;
     test_ctrl_words();
     test_errctl();
     test_repair_queue();
+    test_voted_requests();
     if (errors == 0) begin
       $display("PASS");
       $finish;
