@@ -514,6 +514,11 @@ bundle's data-read errors and any error in a later fetched word. Those are
 secondary errors: a corrected address register or an earlier fetched word may
 have sent the access to an address that was never meant to be read.
 
+The parity of every stage covers its stage and slot valid bits, and C acts on
+a parity error whether or not a bundle is in C. A bubble therefore carries
+correct parity, and an upset valid bit is refetched instead of splitting a
+bundle. Such a refetch shows in the commit trace like any other.
+
 Squash
 ------
 

@@ -305,9 +305,12 @@ module ldsp_commit (
   wire halt_req = sync_halt || halt_pend_q || apb_halt_req;
   wire run_req = ((sync_run && !run_prev_q) || apb_run_req) && halted_q && !fatal_q && !cr_ue &&
       !halt_req;
-  wire bundle = iss_v_c && running && !squashed;
+  wire checked = running && !squashed;
+  wire bundle = iss_v_c && checked;
 
   // REFETCH CHECKS
+  // Parity covers the valid bits, so a parity error refetches with or without
+  // a bundle in C.
   wire parity_err = iss_par_err_c || sc_par_err_c || ls_par_err_c || vm_par_err_c || va_par_err_c;
   wire pc_mismatch = (iss_pc_c != pc);
   wire mfc_loop = (sc_mtc_idx_c >= LDSP_CR_LS0) && (sc_mtc_idx_c <= LDSP_CR_LC1);
@@ -315,7 +318,7 @@ module ldsp_commit (
   // An MFC of a loop register read its value in E1, before older bundles
   // finished their loop-end updates, so it is refetched when one of them did.
   wire mfc_stale = sc_mfc_c && mfc_loop && (|loop_hist_q);
-  wire refetch = parity_err || pc_mismatch || mfc_stale;
+  wire refetch = parity_err || (iss_v_c && (pc_mismatch || mfc_stale));
 
   // EXCEPTIONS
   wire fetch_ecc = iss_ecc_ce_c || iss_ecc_ue_c;
@@ -361,14 +364,14 @@ module ldsp_commit (
   // Halt requests and interrupts wait from the replay decision until the
   // replayed bundle commits or traps, so the replay cannot be overtaken.
   wire ctrl_fatal = cr_ue && !fatal_q;
-  wire take_refetch = bundle && !ctrl_fatal && refetch;
+  wire take_refetch = checked && !ctrl_fatal && refetch;
   wire take_error = bundle && !ctrl_fatal && !refetch && exception;
   wire take_replay = take_error && ecc_replay;
   wire take_exc = take_error && !ecc_replay;
-  wire quiet = !ctrl_fatal && !(bundle && (refetch || exception));
+  wire quiet = !ctrl_fatal && !take_refetch && !(bundle && exception);
   wire halt_act = halt_req && !replay_busy;
   wire irq_act = irq_pending && !replay_busy;
-  wire take_halt = running && !squashed && halt_act && quiet;
+  wire take_halt = checked && halt_act && quiet;
   wire take_irq = bundle && quiet && !halt_act && irq_act;
   wire trap_entry = take_exc || take_irq;
   wire nested_fatal = trap_entry && in_entry_q;
@@ -782,7 +785,7 @@ module ldsp_commit (
   wire trace_halt = (bundle && take_halt) || (commit && sc_halt_c);
 
   // A control-state upset halts without a bundle outcome, so it leaves no record.
-  assign cm_trc_v = bundle && !ctrl_fatal;
+  assign cm_trc_v = (bundle || take_refetch) && !ctrl_fatal;
   assign cm_trc_commit = commit;
   assign cm_trc_trap = trap_entry;  // interrupts included, cm_trc_irq tells them apart
   assign cm_trc_irq = take_irq;

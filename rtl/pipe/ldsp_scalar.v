@@ -202,8 +202,9 @@ module ldsp_scalar (
 
   // STAGE CONTROL WORD
   // Every stage carries the syllable, PC, length and resolved transfer with
-  // one even parity bit made at the R to E1 load and passed along unchanged,
-  // so an upset anywhere between E1 and C shows up at C.
+  // one even parity bit over them and the slot valid bit. The bit is made at
+  // the R to E1 load and follows each change of the valid bit, so an upset
+  // anywhere between E1 and C, bubbles included, shows up at C.
   localparam integer TargetLo = 0;
   localparam integer TakenBit = TargetLo + PcW;
   localparam integer LenLo = TakenBit + 1;
@@ -242,24 +243,26 @@ module ldsp_scalar (
   reg             sc_c_par_q;
 
   // R TO E1
+  wire            v_e1_next = cm_squash ? 1'b0 : (ls_hold_e1 ? v_e1 : issue_sb_r);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      v_e1 <= 1'b0;
-    end else if (cm_squash) begin
-      v_e1 <= 1'b0;
-    end else if (!ls_hold_e1) begin
-      v_e1 <= issue_sb_r;
+      v_e1        <= 1'b0;
+      ctl_e1      <= {CtlW{1'b0}};
+      sc_e1_par_q <= 1'b0;
+    end else begin
+      v_e1 <= v_e1_next;
+      if (!ls_hold_e1) begin
+        ctl_e1      <= ctl_r;
+        sc_e1_par_q <= (^ctl_r) ^ v_e1_next;
+      end else begin
+        sc_e1_par_q <= sc_e1_par_q ^ par_flip_e1 ^ v_e1 ^ v_e1_next;
+      end
     end
   end
 
   always @(posedge clk) begin
-    if (!ls_hold_e1) begin
-      ctl_e1      <= ctl_r;
-      count_e1    <= loop_count_r;
-      sc_e1_par_q <= ^ctl_r;
-    end else begin
-      sc_e1_par_q <= sc_e1_par_q ^ par_flip_e1;
-    end
+    if (!ls_hold_e1) count_e1 <= loop_count_r;
   end
 
   // E1 ALU
@@ -315,32 +318,42 @@ module ldsp_scalar (
   wire mul_e2 = (opcode_e2 == LDSP_SB_MUL);
   wire [XLen-1:0] product_e2 = mul_low_e2 + {mul_high_e2, 16'd0};
 
+  wire v_e2_next = v_e1 && !ls_hold_e1 && !cm_squash;
+  wire v_e3_next = v_e2 && !cm_squash;
+  wire v_c_next = v_e3 && !cm_squash;
+
+  // A cleared valid bit flips the parity with it. An injected E1 flip moves
+  // on only with its bundle, so the bubble left behind a hold stays clean.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      v_e2 <= 1'b0;
-      v_e3 <= 1'b0;
-      v_c  <= 1'b0;
+      v_e2        <= 1'b0;
+      v_e3        <= 1'b0;
+      v_c         <= 1'b0;
+      ctl_e2      <= {CtlW{1'b0}};
+      ctl_e3      <= {CtlW{1'b0}};
+      ctl_c       <= {CtlW{1'b0}};
+      sc_e2_par_q <= 1'b0;
+      sc_e3_par_q <= 1'b0;
+      sc_c_par_q  <= 1'b0;
     end else begin
-      v_e2 <= v_e1 && !ls_hold_e1 && !cm_squash;
-      v_e3 <= v_e2 && !cm_squash;
-      v_c  <= v_e3 && !cm_squash;
+      v_e2        <= v_e2_next;
+      v_e3        <= v_e3_next;
+      v_c         <= v_c_next;
+      ctl_e2      <= ctl_e1;
+      ctl_e3      <= ctl_e2;
+      ctl_c       <= ctl_e3;
+      sc_e2_par_q <= sc_e1_par_q ^ (par_flip_e1 && !ls_hold_e1) ^ v_e1 ^ v_e2_next;
+      sc_e3_par_q <= sc_e2_par_q ^ par_flip_e2 ^ v_e2 ^ v_e3_next;
+      sc_c_par_q  <= sc_e3_par_q ^ par_flip_e3 ^ v_e3 ^ v_c_next;
     end
   end
 
   always @(posedge clk) begin
-    ctl_e2      <= ctl_e1;
     data_e2     <= result_e1;
     mul_low_e2  <= mul_low_e1;
     mul_high_e2 <= mul_high_e1;
-    sc_e2_par_q <= sc_e1_par_q ^ par_flip_e1;
-
-    ctl_e3      <= ctl_e2;
     data_e3     <= mul_e2 ? product_e2 : data_e2;
-    sc_e3_par_q <= sc_e2_par_q ^ par_flip_e2;
-
-    ctl_c       <= ctl_e3;
     data_c      <= data_e3;
-    sc_c_par_q  <= sc_e3_par_q ^ par_flip_e3;
   end
 
   // RESULT PIPE
@@ -375,7 +388,7 @@ module ldsp_scalar (
   assign sc_loop_cnt_c = data_c;
   assign sc_taken_c    = v_c && ctl_c[TakenBit];
   assign sc_target_c   = ctl_c[TargetLo+:PcW];
-  assign sc_par_err_c  = v_c && (^{ctl_c, sc_c_par_q ^ par_flip_c});
+  assign sc_par_err_c  = ^{v_c, ctl_c, sc_c_par_q ^ par_flip_c};
 
   // SLOT OCCUPANCY
   assign sc_slot_v_e1  = v_e1;
