@@ -80,8 +80,10 @@ module ldsp_replay_prop (
   p_replay_limit :
   assert property (@(posedge clk) disable iff (!rst_n) !cm_replay || replays_q < 2'(ReplayLimit));
 
+  // The hold starts with the replay decision, one cycle ahead of its squash.
   p_replay_progress :
-  assert property (@(posedge clk) disable iff (!rst_n) total_q <= 7'(ReplayLimit * ReturnCycles));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    total_q <= 7'(ReplayLimit * (ReturnCycles + 1)));
 
 endmodule
 
