@@ -155,8 +155,8 @@ module ldsp_inject (
     endcase
   end
 
-  // The SB and LS parity checks are qualified by the slot's own valid bit, so
-  // a flip of those registers waits for a bundle with an operation there.
+  // A flip of the SB and LS registers waits for a bundle with an operation in
+  // that slot, so it lands on a bundle the model sees rather than on a bubble.
   wire target_v = stage_v && (par_unit == LDSP_PAR_UNIT_SB ? sc_v :
                               par_unit == LDSP_PAR_UNIT_LS ? ls_v : 1'b1);
 
