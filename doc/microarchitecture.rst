@@ -409,6 +409,13 @@ injection (``ij_fbuf_fire``, ``ij_index`` = entry * 2 + word) flips the
 stored code word after any capture of the same cycle, so the bundle that
 reads it finds the error in D.
 
+Fetch requests a line from its own registers. It reads ahead as if the
+aligner frees two entries in the request cycle, because the entries that the
+bundle in D frees are known only after its stop bits are decoded. A line that
+arrives at a buffer that is still full is dropped and read again in the same
+cycle. A second drop in a row means decode is stalled, and fetch then waits
+for real room until a line is captured, which leaves the banks to DMA.
+
 Redirect from R
 ~~~~~~~~~~~~~~~
 
@@ -484,6 +491,15 @@ pipeline:
   with its redirect, and into the R count only when it issues.
 * C holds the committed count, updated when the loop-end bundle commits. A
   squash reloads the other three from it.
+
+The fetch, aligner and R copies each keep two flags beside the count, one set
+while the count is not zero and one while it is two or more. A loop step
+selects the decremented count and the next flags, which were formed from the
+registers in parallel, so no decrement or compare of a count lies between the
+step and the next PC or the fetch line. A load of a count (squash, loop setup,
+redirect) sets the flags from the loaded value. When a copy does not step, its
+flags are formed again from its count, so an upset of the count alone reaches
+the flags one cycle later and is then caught like any other count upset.
 
 The committed PC and the control registers (loops, AGU, trap state) are held
 as SECDED code words, logged as array CTRL. C also checks that every bundle's

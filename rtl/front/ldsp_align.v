@@ -19,7 +19,8 @@ module ldsp_align (
     // LOOP STATE
     input wire [29:0] fe_loop_start,
     input wire [29:0] fe_loop_end,
-    input wire [63:0] fe_align_count,
+    input wire [ 1:0] fe_align_live,  // aligner count is not zero
+    input wire [ 1:0] fe_align_many,  // aligner count is two or more
 
     // BUNDLE TO DECODE
     output wire         fe_v_d,
@@ -36,7 +37,6 @@ module ldsp_align (
     input  wire         dec_take_d,
 
     // ALIGNER STATUS
-    output wire [ 1:0] fe_release,     // entries the bundle frees when taken
     output wire [ 1:0] fe_advance,
     output wire        fe_align_take,
     output wire [ 1:0] fe_align_step,
@@ -49,7 +49,6 @@ module ldsp_align (
   localparam integer LineW = 11;
   localparam integer CodeW = 72;
   localparam integer WordW = 64;
-  localparam integer CountW = 32;
 
   reg [PcW-1:0] pc_q;
 
@@ -88,17 +87,15 @@ module ldsp_align (
   // LOOP ENDS
   wire [PcW-1:0] start0 = fe_loop_start[PcW-1:0];
   wire [PcW-1:0] start1 = fe_loop_start[2*PcW-1:PcW];
-  wire [CountW-1:0] count0 = fe_align_count[CountW-1:0];
-  wire [CountW-1:0] count1 = fe_align_count[2*CountW-1:CountW];
 
-  // The distance to each loop end comes from registers alone, so only a
-  // small compare with the length follows the stop-bit decode.
+  // The distance to each loop end and the count flags come from registers
+  // alone, so only a small compare with the length follows the stop-bit decode.
   wire [PcW-1:0] distance0 = fe_loop_end[PcW-1:0] - pc_q;
   wire [PcW-1:0] distance1 = fe_loop_end[2*PcW-1:PcW] - pc_q;
-  wire end0 = (distance0 == {10'd0, length, 2'b00}) && (count0 != 0);
-  wire end1 = (distance1 == {10'd0, length, 2'b00}) && (count1 != 0);
-  wire back0 = end0 && (count0[CountW-1:1] != 0);
-  wire back1 = !back0 && end1 && (count1[CountW-1:1] != 0);
+  wire end0 = (distance0 == {10'd0, length, 2'b00}) && fe_align_live[0];
+  wire end1 = (distance1 == {10'd0, length, 2'b00}) && fe_align_live[1];
+  wire back0 = end0 && fe_align_many[0];
+  wire back1 = !back0 && end1 && fe_align_many[1];
   wire back = back0 || back1;
 
   assign fe_next_pc_d = back0 ? start0 : (back1 ? start1 : end_pc);
@@ -128,9 +125,10 @@ module ldsp_align (
   assign fe_nostop_d = (stop == 4'd0);
 
   // ADVANCE
-  assign fe_release = !ready ? 2'd0 : back ? ((span > 3'd4) ? 2'd2 : 2'd1) : {1'b0, span >= 3'd4};
+  wire [1:0] release_count = back ? ((span > 3'd4) ? 2'd2 : 2'd1) : {1'b0, span >= 3'd4};
+
   assign fe_align_take = dec_take_d && ready;
-  assign fe_advance = fe_align_take ? fe_release : 2'd0;
+  assign fe_advance = fe_align_take ? release_count : 2'd0;
   assign fe_align_line = line;
 
   // Fetch restarts with loop prediction from the end of this bundle, because

@@ -68,80 +68,80 @@ module ldsp_fetch (
   localparam integer WordCodeW = 72;
   localparam integer WordW = 64;
   localparam integer AddrW = 12;
-  localparam integer CountW = 32;
   localparam [2:0] Entries = 3'd4;
 
   // A loop setup redirects like a taken branch, to LS or, with count 0, LE.
-  wire                redirect_r = sc_redirect_r || sc_loop_set_r;
+  wire             redirect_r = sc_redirect_r || sc_loop_set_r;
 
-  wire [        29:0] loop_start;
-  wire [        29:0] loop_end;
-  wire [        25:0] loop_last;  // syllable address of the last body syllable
-  wire [CountW*2-1:0] fetch_count;
-  wire [CountW*2-1:0] align_count;
+  wire [     29:0] loop_start;
+  wire [     29:0] loop_end;
+  wire [     25:0] loop_last;  // syllable address of the last body syllable
+  wire [      1:0] fetch_live;
+  wire [      1:0] fetch_many;
+  wire [      1:0] align_live;
+  wire [      1:0] align_many;
 
-  wire [         2:0] occupancy;
-  wire [       143:0] head_code;
-  wire [   LineW-1:0] head_line;
-  wire [       143:0] next_code;
-  wire [   LineW-1:0] next_line;
-  wire [         1:0] release_count;
-  wire [         1:0] advance;
-  wire                align_take;
-  wire [         1:0] align_step;
-  wire                align_restart;
-  wire [   LineW-1:0] align_line;
-  wire [         2:0] align_entry;
+  wire [      2:0] occupancy;
+  wire [    143:0] head_code;
+  wire [LineW-1:0] head_line;
+  wire [    143:0] next_code;
+  wire [LineW-1:0] next_line;
+  wire [      1:0] advance;
+  wire             align_take;
+  wire [      1:0] align_step;
+  wire             align_restart;
+  wire [LineW-1:0] align_line;
+  wire [      2:0] align_entry;
 
   // LAST GRANTED REQUEST
-  reg                 last_v_q;  // fetch follows on from the last request
-  reg                 last_pend_q;  // the last request was dropped and is read again
-  reg                 inflight_q;  // the last request was granted in the previous cycle
-  reg                 restart_q;  // a two-line read at the aligner PC is due
-  reg                 reread_q;  // the request in flight reads a dropped line again
-  reg                 cautious_q;  // a read-again was dropped, so wait for real room
-  reg  [         2:0] restart_entry_q;
-  reg  [   LineW-1:0] last_line_q;
-  reg  [         2:0] last_entry_q;
-  reg                 last_pair_q;
+  reg              last_v_q;  // fetch follows on from the last request
+  reg              last_pend_q;  // the last request was dropped and is read again
+  reg              inflight_q;  // the last request was granted in the previous cycle
+  reg              restart_q;  // a two-line read at the aligner PC is due
+  reg              reread_q;  // the request in flight reads a dropped line again
+  reg              cautious_q;  // a read-again was dropped, so wait for real room
+  reg  [      2:0] restart_entry_q;
+  reg  [LineW-1:0] last_line_q;
+  reg  [      2:0] last_entry_q;
+  reg              last_pair_q;
 
   // SUCCESSOR OF THE LAST REQUEST
-  wire [   LineW-1:0] last_line1 = last_line_q + 11'd1;
-  wire                back0;
-  wire                back_level0;
-  wire [CountW*2-1:0] count_after0;
-  wire                back1;
-  wire                back_level1;
-  wire [CountW*2-1:0] count_after1;
+  wire [LineW-1:0] last_line1 = last_line_q + 11'd1;
+  wire             back0;
+  wire             back_level0;
+  wire [      1:0] step0;
+  wire             back1;
+  wire             back_level1;
+  wire [      1:0] step1;
 
   ldsp_loop_pred u_pred0 (
       .line       (last_line_q),
       .entry      (last_entry_q),
-      .count0     (fetch_count[CountW-1:0]),
-      .count1     (fetch_count[2*CountW-1:CountW]),
+      .live       (fetch_live),
+      .many       (fetch_many),
       .end_line0  (loop_last[12:2]),
       .end_offset0(loop_last[1:0]),
       .end_line1  (loop_last[25:15]),
       .end_offset1(loop_last[14:13]),
       .back       (back0),
       .back_level (back_level0),
-      .next_count0(count_after0[CountW-1:0]),
-      .next_count1(count_after0[2*CountW-1:CountW])
+      .step       (step0)
   );
 
+  // A level that line0 steps without a loop-back had a count of one, so it is
+  // spent for line1.
   ldsp_loop_pred u_pred1 (
       .line       (last_line1),
       .entry      (3'd0),
-      .count0     (count_after0[CountW-1:0]),
-      .count1     (count_after0[2*CountW-1:CountW]),
+      .live       (fetch_live & ~step0),
+      .many       (fetch_many & ~step0),
       .end_line0  (loop_last[12:2]),
       .end_offset0(loop_last[1:0]),
       .end_line1  (loop_last[25:15]),
       .end_offset1(loop_last[14:13]),
       .back       (back1),
       .back_level (back_level1),
-      .next_count0(count_after1[CountW-1:0]),
-      .next_count1(count_after1[2*CountW-1:CountW])
+      .step       (step1)
   );
 
   // Line1 of a two-line read is kept only when the path reaches it.
@@ -154,14 +154,16 @@ module ldsp_fetch (
       (line1_live ? last_line_q + 11'd2 : last_line1);
   wire [2:0] succ_entry = succ_back ? {1'b0, succ_start[3:2]} : 3'd0;
   wire succ_pair = succ_back && (succ_start[PcW-1:4] != succ_last_line);
-  wire [CountW*2-1:0] succ_count = line1_live ? count_after1 : count_after0;
+  wire [1:0] succ_step = line1_live ? (step0 | step1) : step0;
 
   // F2 CAPTURE
-  // A line read in the hope that decode takes its bundle is dropped when the
-  // buffer is still full, and read again. A second drop means decode is
-  // stalled, so further reads wait for real room to leave the banks to DMA. Flushes do not gate the capture,
-  // because the flushed pointers leave the entry dead, and this keeps the
-  // redirect and the aligner compare off the write and TCM enables.
+  // Fetch reads ahead as if the aligner frees two entries in the request
+  // cycle, which keeps the stop-bit decode out of the request. A line that
+  // finds the buffer still full is dropped and read again. A second drop
+  // means decode is stalled, so further reads wait for real room to leave
+  // the banks to DMA. Flushes do not gate the capture, because the flushed
+  // pointers leave the entry dead, and this keeps the redirect and the
+  // aligner compare off the write and TCM enables.
   wire flush = cm_squash || redirect_r || align_restart;
   wire [2:0] cap_count = line1_live ? 3'd2 : 3'd1;
   wire cap_fit = (occupancy + cap_count) <= Entries;
@@ -176,8 +178,8 @@ module ldsp_fetch (
   wire [2:0] req_entry = restart_q ? restart_entry_q : (reread ? last_entry_q : succ_entry);
   wire [2:0] incoming = capture ? cap_count : 3'd0;
   wire [3:0] demand = {1'b0, occupancy} + {1'b0, incoming} + (req_pair ? 4'd2 : 4'd1);
-  wire [1:0] hoped = cautious_q ? 2'd0 : release_count;
-  wire room = demand <= ({1'b0, Entries} + {2'b00, hoped});
+  wire [3:0] hoped = cautious_q ? 4'd0 : 4'd2;
+  wire room = demand <= ({1'b0, Entries} + hoped);
   wire cautious_next = (drop && reread_q) || (cautious_q && !capture);
   wire line_req = cm_fetch_en && (restart_q || last_v_q) && room;
   wire line_gnt = line_req && pt_gnt_f1;
@@ -279,13 +281,15 @@ module ldsp_fetch (
       .fe_align_take  (align_take),
       .fe_align_step  (align_step),
       .fe_fetch_load  (fetch_load),
-      .fe_fetch_next  (succ_count),
+      .fe_fetch_step  (succ_step),
       .fe_fetch_resync(fetch_resync),
       .fe_loop_start  (loop_start),
       .fe_loop_end    (loop_end),
       .fe_loop_last   (loop_last),
-      .fe_fetch_count (fetch_count),
-      .fe_align_count (align_count)
+      .fe_fetch_live  (fetch_live),
+      .fe_fetch_many  (fetch_many),
+      .fe_align_live  (align_live),
+      .fe_align_many  (align_many)
   );
 
   // CORRECTABLE WORD SEEN IN D
@@ -416,7 +420,8 @@ module ldsp_fetch (
       .fe_next_line  (next_line),
       .fe_loop_start (loop_start),
       .fe_loop_end   (loop_end),
-      .fe_align_count(align_count),
+      .fe_align_live (align_live),
+      .fe_align_many (align_many),
       .fe_v_d        (fe_v_d),
       .fe_pc_d       (fe_pc_d),
       .fe_syl_d      (fe_syl_d),
@@ -429,7 +434,6 @@ module ldsp_fetch (
       .fe_lpback_d   (fe_lpback_d),
       .fe_lpend_d    (fe_lpend_d),
       .dec_take_d    (dec_take_d),
-      .fe_release    (release_count),
       .fe_advance    (advance),
       .fe_align_take (align_take),
       .fe_align_step (align_step),
