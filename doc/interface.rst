@@ -635,10 +635,12 @@ at the ports follow.
        redirect fetch, the repair of a replayed word, a DMA beat that has
        waited eight cycles, the rewrite of a word that a DMA read found
        correctable, the scrubber's fix, an injection, a redirect fetch that
-       has waited three cycles, a DMA beat that lost twice, a redirect fetch,
-       a DMA beat that lost once, a sequential fetch, a fresh DMA beat and
-       the scrubber. A read-modify-write needs the bank only for its read and
-       its write, and fetch may read the bank in the cycle between them.
+       has waited three cycles, a DMA beat that lost twice, a redirect fetch
+       (with fetch's two-line read while a branch, jump or loop setup waits
+       to resolve), a DMA beat that lost once, a sequential fetch, a fresh
+       DMA beat and the scrubber. A read-modify-write needs the bank only for
+       its read and its write, and fetch may read the bank in the cycle
+       between them.
        While a replay refetches, DMA waits for the replayed bundle's lines.
        Without upsets a stream of partial DMA writes delays a redirect fetch
        by at most three cycles (the writes of the two beats granted just

@@ -328,7 +328,8 @@ Each program TCM bank (even and odd lines) grants:
 #. an injection,
 #. a redirect fetch that has been refused three times,
 #. a DMA beat that lost twice,
-#. a redirect fetch,
+#. a redirect fetch, or the two-line read of fetch while the bundle in R
+   holds a transfer,
 #. a DMA beat that lost once,
 #. a sequential fetch,
 #. a DMA beat,
@@ -340,6 +341,43 @@ off the program TCM from the start of a replay (``cm_replay``) until the
 replay's two-line read is granted, so that read waits at most for a
 read-modify-write granted in the cycle before. A two-line read needs both
 banks, and while it waits it keeps DMA beats ranked below it off both.
+
+Every rank is decided from registers. Fetch forms its own request from its own
+flops, and while the bundle in R holds a branch, jump or loop setup (a
+transfer, seen in decode's R registers) it also asks for a two-line read,
+whether or not the transfer will be taken. The arbiter therefore grants a
+redirect from R before the branch resolves. The late redirect only selects the
+target line and row against fetch's own line at the banks, and without a
+redirect the read is fetch's own line and the one after it. A redirect whose
+two-line read was refused (a held write, a repair, an injection or a DMA beat
+that lost twice) becomes a two-line restart read in the next cycle. A transfer
+whose redirect has already left keeps asking until its bundle leaves R. The
+signals between fetch and the program TCM are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``fe_req_f1``, ``fe_redirect_f1``
+     - 1, 1
+     - fetch reads one line or two, from fetch's flops and decode's R
+       registers
+   * - ``fe_replay_f1``
+     - 1
+     - the two-line read restarts a replay
+   * - ``fe_seq_odd_f1``
+     - 1
+     - line parity of a one-line read, which picks its bank
+   * - ``fe_line_f1``, ``fe_row_f1``
+     - 11, 10
+     - line and even-bank row, the target of a redirect from R (late)
+   * - ``pt_gnt_f1``
+     - 1
+     - the read is granted, decided from the signals above except the line
+       and row
 
 A read-modify-write (a partial DMA write, a repair or an injection) reads its
 bank, leaves it idle for a cycle and writes it two cycles after the grant.
@@ -442,9 +480,11 @@ register and its line parity picks one. Fetch passes the row with the line,
 so the program TCM address is a select between rows and no increment
 follows the compare.
 
-Fetch raises the replay flag only with a two-line request, and the program
-TCM ranks the replay on that flag alone. The late redirect then reaches only
-the final grant and the row select at the banks.
+The program TCM grants the read before the redirect is known, because fetch
+asks for a two-line read whenever the bundle in R holds a transfer (see the
+program TCM ranks above). The redirect itself reaches only the line and row
+select in fetch and the row mux at the banks. Together with the compare in
+the scalar unit this is the one path that crosses units late in the cycle.
 
 A flag kept with the R bundle (``sc_sent_q``) marks a bundle whose redirect
 has left. It is set only while the same bundle stays in R, and it is clear

@@ -14,6 +14,7 @@ module ldsp_fetch_sva (
     input logic [ 10:0] fe_line_f1,
     input logic [  9:0] fe_row_f1,
     input logic         redirect_r,
+    input logic         transfer_claim,
     input logic [ 10:0] target_line,
     input logic         fe_v_d,
     input logic         dec_take_d,
@@ -26,6 +27,7 @@ module ldsp_fetch_sva (
     input logic         fe_replay_f1,
     input logic         cm_replay,
     input logic         cm_squash,
+    input logic [ 14:0] cm_restart_pc,
     input logic         armed_q,
     input logic         keep_named,
     input logic         ij_fbuf_fire
@@ -58,6 +60,16 @@ module ldsp_fetch_sva (
   a_redirect_same_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
     redirect_r |-> fe_req_f1 && fe_redirect_f1 && (fe_line_f1 == target_line));
+
+  // The program TCM grants a redirect only through the two-line request that
+  // a transfer in R raises, so a redirect without one would find the banks
+  // given away.
+  a_redirect_claimed :
+  assert property (@(posedge clk) disable iff (!rst_n) redirect_r |-> transfer_claim);
+
+  a_claim_is_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    transfer_claim |-> fe_req_f1 && fe_redirect_f1);
 
   // The even-bank row comes with the line, one row on from an odd line. A
   // redirect's row and line come from D under parity, so an upset there
@@ -94,6 +106,16 @@ module ldsp_fetch_sva (
       fe_v_d && $stable(fe_pc_d) && $stable(bundle_syl) && $stable(fe_len_d)
       && $stable(fe_next_pc_d));
 
+  // SQUASH FIRST
+  // A squash wins over a redirect from R in the same cycle, so fetch and the
+  // aligner restart at the squash PC.
+  a_squash_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) cm_squash |=> restart_q && !last_v_q);
+
+  a_squash_pc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cm_squash |=> fe_pc_d == $past(cm_restart_pc));
+
   // REPLAY FETCH
   // The restart after a replay meets no R redirect, because the pipeline
   // behind fetch is empty.
@@ -128,6 +150,7 @@ bind ldsp_fetch ldsp_fetch_sva u_fetch_sva (
     .fe_line_f1    (fe_line_f1),
     .fe_row_f1     (fe_row_f1),
     .redirect_r    (redirect_r),
+    .transfer_claim(transfer_claim),
     .target_line   (sc_target_r[14:4]),
     .fe_v_d        (fe_v_d),
     .dec_take_d    (dec_take_d),
@@ -140,6 +163,7 @@ bind ldsp_fetch ldsp_fetch_sva u_fetch_sva (
     .fe_replay_f1  (fe_replay_f1),
     .cm_replay     (cm_replay),
     .cm_squash     (cm_squash),
+    .cm_restart_pc (cm_restart_pc),
     .armed_q       (armed_q),
     .keep_named    (keep_named),
     .ij_fbuf_fire  (ij_fbuf_fire)

@@ -3,6 +3,8 @@ module ldsp_ptcm_sva (
     input logic       rst_n,
     input logic       fe_req_f1,
     input logic       fe_redirect_f1,
+    input logic       fe_seq_odd_f1,
+    input logic       fe_line_odd,
     input logic       fe_replay_f1,
     input logic       pt_gnt_f1,
     input logic       cm_replay,
@@ -99,6 +101,12 @@ module ldsp_ptcm_sva (
   a_redirect_grant_requested :
   assert property (@(posedge clk) disable iff (!rst_n)
     pair_gnt |-> fe_req_f1 && fe_redirect_f1);
+
+  // The arbiter takes the bank of a one-line read from the early parity,
+  // because fe_line_f1 carries the late redirect.
+  a_sequential_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fe_req_f1 && !fe_redirect_f1 |-> fe_seq_odd_f1 == fe_line_odd);
 
   a_replay_is_pair :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -216,6 +224,8 @@ bind ldsp_ptcm ldsp_ptcm_sva u_ptcm_sva (
     .rst_n         (rst_n),
     .fe_req_f1     (fe_req_f1),
     .fe_redirect_f1(fe_redirect_f1),
+    .fe_seq_odd_f1 (fe_seq_odd_f1),
+    .fe_line_odd   (fe_line_f1[0]),
     .fe_replay_f1  (fe_replay_f1),
     .pt_gnt_f1     (pt_gnt_f1),
     .cm_replay     (cm_replay),

@@ -30,6 +30,9 @@ module ldsp_fetch (
     input wire [31:0] sc_loop_cnt_r,
     input wire        iss_issue_r,
     input wire [ 1:0] dec_lpend_r,
+    input wire        dec_v_r,
+    input wire        dec_sb_v_r,
+    input wire [ 5:0] dec_sb_opcode_r,
 
     // COMMIT
     input wire        cm_squash,
@@ -56,11 +59,13 @@ module ldsp_fetch (
     output wire fe_replay_f1,
     output wire [10:0] fe_line_f1,
     output wire [9:0] fe_row_f1,  // even-bank row, one on from an odd line of a two-line read
+    output wire fe_seq_odd_f1,  // line parity of a one-line read, from registers
     input wire pt_gnt_f1,
     input wire [143:0] pt_line0_f2,
     input wire [143:0] pt_line1_f2
 );
 
+  `include "ldsp_isa.vh"
   `include "ldsp_params.vh"
 
   localparam integer PcW = 15;
@@ -184,12 +189,19 @@ module ldsp_fetch (
   wire line_req = cm_fetch_en && (restart_q || last_v_q) && room;
   wire line_gnt = line_req && pt_gnt_f1;
 
-  // The R stage redirect bypasses everything above so that the TCM address
-  // is one mux away from sc_target_r.
-  assign fe_req_f1 = redirect_r || line_req;
-  assign fe_redirect_f1 = redirect_r || (line_req && req_pair);
+  // While the bundle in R holds a branch, jump or loop setup, fetch asks for
+  // a two-line read from decode's registers, so the program TCM grants the
+  // redirect before it resolves. The R stage redirect then only selects the
+  // line, which keeps the TCM address one mux away from sc_target_r. Without
+  // a redirect the read is fetch's own line and the one after it.
+  wire transfer_claim = dec_v_r && dec_sb_v_r && (dec_sb_opcode_r >= LDSP_SB_BEQ) &&
+      (dec_sb_opcode_r <= LDSP_SB_LOOPI);
+
+  assign fe_req_f1 = transfer_claim || line_req;
+  assign fe_redirect_f1 = transfer_claim || (line_req && req_pair);
   assign fe_line_f1 = redirect_r ? sc_target_r[PcW-1:4] : req_line;
   assign fe_row_f1 = redirect_r ? sc_target_row_r : req_row;
+  assign fe_seq_odd_f1 = req_line[0];
 
   // REPLAY FETCH
   // The restart after cm_replay reads the bundle's two lines at the replay

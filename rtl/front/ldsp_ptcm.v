@@ -9,6 +9,7 @@ module ldsp_ptcm (
     input  wire         fe_replay_f1,    // the two-line read restarts a replay
     input  wire [ 10:0] fe_line_f1,
     input  wire [  9:0] fe_row_f1,       // even-bank row
+    input  wire         fe_seq_odd_f1,   // fe_line_f1[0] of a one-line read, early
     output wire         pt_gnt_f1,
     output wire [143:0] pt_line0_f2,
     output wire [143:0] pt_line1_f2,
@@ -104,8 +105,7 @@ module ldsp_ptcm (
   // A two-line read that has been refused three times ranks above every DMA
   // beat, so a stream of partial DMA writes cannot hold it off.
   // Fetch raises the replay flag only with a two-line request, so the replay
-  // rank is taken from the flag alone. This keeps the late R redirect out of
-  // the replay block and the claims that feed the grant.
+  // rank is taken from the flag alone.
   reg  [1:0] redirect_wait_q;
   wire       pair_req = fe_req_f1 && fe_redirect_f1;
   wire       replay_req = fe_replay_f1;
@@ -274,7 +274,10 @@ module ldsp_ptcm (
   wire dma_ok = axi_pt_req && !replay_block && (axi_pt_we || rewrite_room);
   wire [1:0] dma_bank = {axi_pt_addr[1], !axi_pt_addr[1]};
   wire [1:0] dma_hit = {2{dma_ok}} & dma_bank;
-  wire [1:0] seq_hit = {2{fe_req_f1 && !fe_redirect_f1}} & {fe_line_f1[0], !fe_line_f1[0]};
+  // Fetch asks for a two-line read whenever the bundle in R holds a
+  // transfer, so a redirect from R is granted before it resolves. Only the
+  // line and row carry the redirect, and they steer the fetch rows alone.
+  wire [1:0] seq_hit = {2{fe_req_f1 && !fe_redirect_f1}} & {fe_seq_odd_f1, !fe_seq_odd_f1};
   wire scr_ok = scr_pt_req && !replay_block && fix_empty && !axi_pt_req && !fe_req_f1;
   wire [1:0] scr_hit = {2{scr_ok}} & {scr_pt_addr[1], !scr_pt_addr[1]};
 

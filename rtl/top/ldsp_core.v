@@ -55,6 +55,8 @@ module ldsp_core #(
     output       fatal_o
 );
 
+  `include "ldsp_isa.vh"
+
   // SYNCHRONIZERS
   wire [7:0] sync_irq;
   wire       sync_halt;
@@ -74,6 +76,7 @@ module ldsp_core #(
   wire          fe_redirect_f1;
   wire [  10:0] fe_line_f1;
   wire [   9:0] fe_row_f1;
+  wire          fe_seq_odd_f1;
   wire          pt_gnt_f1;
   wire [ 143:0] pt_line0_f2;
   wire [ 143:0] pt_line1_f2;
@@ -532,6 +535,7 @@ module ldsp_core #(
       .fe_replay_f1  (fe_replay_f1),
       .fe_line_f1    (fe_line_f1),
       .fe_row_f1     (fe_row_f1),
+      .fe_seq_odd_f1 (fe_seq_odd_f1),
       .pt_gnt_f1     (pt_gnt_f1),
       .pt_line0_f2   (pt_line0_f2),
       .pt_line1_f2   (pt_line1_f2),
@@ -575,6 +579,7 @@ module ldsp_core #(
       .fe_replay_f1   (fe_replay_f1),
       .fe_line_f1     (fe_line_f1),
       .fe_row_f1      (fe_row_f1),
+      .fe_seq_odd_f1  (fe_seq_odd_f1),
       .pt_gnt_f1      (pt_gnt_f1),
       .pt_line0_f2    (pt_line0_f2),
       .pt_line1_f2    (pt_line1_f2),
@@ -602,6 +607,9 @@ module ldsp_core #(
       .sc_loop_cnt_r  (sc_loop_cnt_r),
       .iss_issue_r    (iss_issue_r),
       .dec_lpend_r    (dec_lpend_r),
+      .dec_v_r        (dec_v_r),
+      .dec_sb_v_r     (dec_sb_v_r),
+      .dec_sb_opcode_r(dec_sb_syl_r[LDSP_SYL_OPC_HI:LDSP_SYL_OPC_LO]),
       .cm_squash      (cm_squash),
       .cm_restart_pc  (cm_restart_pc),
       .cm_ls0         (cm_ls0),

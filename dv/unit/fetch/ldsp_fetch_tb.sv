@@ -52,6 +52,10 @@ module ldsp_fetch_tb;
   logic fe_redirect_f1;
   logic [10:0] fe_line_f1;
   logic [9:0] fe_row_f1;
+  logic fe_seq_odd_f1;
+  logic dec_v_r;
+  logic dec_sb_v_r;
+  logic [5:0] dec_sb_opcode_r;
   logic pt_gnt_f1;
   logic [143:0] pt_line0_f2;
   logic [143:0] pt_line1_f2;
@@ -120,6 +124,9 @@ module ldsp_fetch_tb;
       .sc_loop_cnt_r (sc_loop_cnt_r),
       .iss_issue_r   (iss_issue_r),
       .dec_lpend_r   (dec_lpend_r),
+      .dec_v_r       (dec_v_r),
+      .dec_sb_v_r    (dec_sb_v_r),
+      .dec_sb_opcode_r(dec_sb_opcode_r),
       .cm_squash     (cm_squash),
       .cm_restart_pc (cm_restart_pc),
       .cm_ls0        (cm_ls0),
@@ -140,6 +147,7 @@ module ldsp_fetch_tb;
       .fe_replay_f1  (fe_replay_f1),
       .fe_line_f1    (fe_line_f1),
       .fe_row_f1     (fe_row_f1),
+      .fe_seq_odd_f1 (fe_seq_odd_f1),
       .pt_gnt_f1     (pt_gnt_f1),
       .pt_line0_f2   (pt_line0_f2),
       .pt_line1_f2   (pt_line1_f2)
@@ -153,6 +161,7 @@ module ldsp_fetch_tb;
       .fe_replay_f1  (fe_replay_f1),
       .fe_line_f1    (fe_line_f1),
       .fe_row_f1     (fe_row_f1),
+      .fe_seq_odd_f1 (fe_seq_odd_f1),
       .pt_gnt_f1     (pt_gnt_f1),
       .pt_line0_f2   (pt_line0_f2),
       .pt_line1_f2   (pt_line1_f2),
@@ -426,6 +435,14 @@ module ldsp_fetch_tb;
   assign sc_loop_le_r = r_loop_end;
   assign sc_loop_cnt_r = r_act.count;
   assign dec_lpend_r = r_lpend;
+
+  // Decode's registers name a jump or a loop setup for every transfer
+  localparam logic [5:0] OpcodeJump = 6'h26;
+  localparam logic [5:0] OpcodeLoop = 6'h2a;
+
+  assign dec_v_r = r_v;
+  assign dec_sb_v_r = r_v && (r_act.kind != ACT_NONE);
+  assign dec_sb_opcode_r = (r_act.kind == ACT_LOOP) ? OpcodeLoop : OpcodeJump;
   assign dec_take_d = fe_v_d && (!r_v || iss_issue_r) && !sc_redirect_r && !sc_loop_set_r &&
       !cm_squash;
 
