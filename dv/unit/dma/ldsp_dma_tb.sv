@@ -141,6 +141,7 @@ module ldsp_dma_tb;
       .fe_replay_f1  (1'b0),
       .fe_line_f1    (fe_line),
       .fe_row_f1     (fe_line[10:1] + {9'd0, fe_line[0]}),
+      .fe_seq_odd_f1 (fe_line[0]),
       .pt_gnt_f1     (),
       .pt_line0_f2   (),
       .pt_line1_f2   (),
