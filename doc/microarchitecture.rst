@@ -411,7 +411,8 @@ Each program TCM bank (even and odd lines) grants:
 #. an injection,
 #. a redirect fetch that has been refused three times,
 #. a DMA beat that lost twice,
-#. a redirect fetch,
+#. a redirect fetch, or the two-line read of fetch while the bundle in R
+   holds a transfer,
 #. a DMA beat that lost once,
 #. a sequential fetch,
 #. a DMA beat,
@@ -423,6 +424,43 @@ off the program TCM from the start of a replay (``cm_replay``) until the
 replay's two-line read is granted, so that read waits at most for a
 read-modify-write granted in the cycle before. A two-line read needs both
 banks, and while it waits it keeps DMA beats ranked below it off both.
+
+Every rank is decided from registers. Fetch forms its own request from its own
+flops, and while the bundle in R holds a branch, jump or loop setup (a
+transfer, seen in decode's R registers) it also asks for a two-line read,
+whether or not the transfer will be taken. The arbiter therefore grants a
+redirect from R before the branch resolves. The late redirect only selects the
+target line and row against fetch's own line at the banks, and without a
+redirect the read is fetch's own line and the one after it. A redirect whose
+two-line read was refused (a held write, a repair, an injection or a DMA beat
+that lost twice) becomes a two-line restart read in the next cycle. A transfer
+whose redirect has already left keeps asking until its bundle leaves R. The
+signals between fetch and the program TCM are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``fe_req_f1``, ``fe_redirect_f1``
+     - 1, 1
+     - fetch reads one line or two, from fetch's flops and decode's R
+       registers
+   * - ``fe_replay_f1``
+     - 1
+     - the two-line read restarts a replay
+   * - ``fe_seq_odd_f1``
+     - 1
+     - line parity of a one-line read, which picks its bank
+   * - ``fe_line_f1``, ``fe_row_f1``
+     - 11, 10
+     - line and even-bank row, the target of a redirect from R (late)
+   * - ``pt_gnt_f1``
+     - 1
+     - the read is granted, decided from the signals above except the line
+       and row
 
 A read-modify-write (a partial DMA write, a repair or an injection) reads its
 bank, leaves it idle for a cycle and writes it two cycles after the grant.
@@ -492,6 +530,13 @@ injection (``ij_fbuf_fire``, ``ij_index`` = entry * 2 + word) flips the
 stored code word after any capture of the same cycle, so the bundle that
 reads it finds the error in D.
 
+Fetch requests a line from its own registers. It reads ahead as if the
+aligner frees two entries in the request cycle, because the entries that the
+bundle in D frees are known only after its stop bits are decoded. A line that
+arrives at a buffer that is still full is dropped and read again in the same
+cycle. A second drop in a row means decode is stalled, and fetch then waits
+for real room until a line is captured, which leaves the banks to DMA.
+
 Redirect from R
 ~~~~~~~~~~~~~~~
 
@@ -519,9 +564,11 @@ register and its line parity picks one. Fetch passes the row with the line,
 so the program TCM address is a select between rows and no increment
 follows the compare.
 
-Fetch raises the replay flag only with a two-line request, and the program
-TCM ranks the replay on that flag alone. The late redirect then reaches only
-the final grant and the row select at the banks.
+The program TCM grants the read before the redirect is known, because fetch
+asks for a two-line read whenever the bundle in R holds a transfer (see the
+program TCM ranks above). The redirect itself reaches only the line and row
+select in fetch and the row mux at the banks. Together with the compare in
+the scalar unit this is the one path that crosses units late in the cycle.
 
 A flag kept with the R bundle (``sc_sent_q``) marks a bundle whose redirect
 has left. It is set only while the same bundle stays in R, and it is clear
@@ -568,6 +615,15 @@ pipeline:
   with its redirect, and into the R count only when it issues.
 * C holds the committed count, updated when the loop-end bundle commits. A
   squash reloads the other three from it.
+
+The fetch, aligner and R copies each keep two flags beside the count, one set
+while the count is not zero and one while it is two or more. A loop step
+selects the decremented count and the next flags, which were formed from the
+registers in parallel, so no decrement or compare of a count lies between the
+step and the next PC or the fetch line. A load of a count (squash, loop setup,
+redirect) sets the flags from the loaded value. When a copy does not step, its
+flags are formed again from its count, so an upset of the count alone reaches
+the flags one cycle later and is then caught like any other count upset.
 
 The committed PC and the control registers (loops, AGU, trap state) are held
 as SECDED code words, logged as array CTRL. C also checks that every bundle's
