@@ -91,8 +91,9 @@ advance as follows:
 * E2 loads from E1 when E1 is not held, and otherwise gets a bubble.
 * E3 and C always load.
 * A squash from C (``cm_squash``, one cycle) empties every stage from F1 to
-  E3 and the buffer, discards store-buffer entries not yet committed, clears the scoreboard,
-  and restarts fetch at ``cm_restart_pc`` with the committed loop state.
+  E3 and the buffer, discards store-buffer entries not yet committed, clears
+  the scoreboard, and restarts fetch at ``cm_restart_pc`` with the committed
+  loop state.
 
 E1 holds when a memory access in it:
 
@@ -976,8 +977,12 @@ The R-stage paths are the longest control paths and must be timed after
 placement. One is register read, forward, compare, the select between
 registered target PCs and the program TCM address setup. The other is
 register read, forward, AGU, word span, bank set, overlap compare and the
-parity of the E1 fields. The E1 hold no longer reaches the program TCM. A
-Yosys selection of the combinational fan-out of ``ls_hold_e1`` in the
-flattened core reaches issue (``iss_issue_r``) and the take of D
-(``dec_take_d``), which end at registers, and no fetch request, fetch line
-or program TCM pin.
+parity of the E1 fields. The E1 hold and the issue decision no longer reach
+the front end. A Yosys selection of the combinational fan-out of
+``ls_hold_e1`` and of ``iss_issue_r`` in the flattened core (after ``proc``
+and ``flatten``) reaches the R register and the buffer's full flag in
+decode, the scoreboard, the E1 registers of every unit, the stall
+counters of error control and the R loop count in fetch, which all end at
+registers. It reaches neither ``dec_take_d`` nor any signal of the aligner
+or any ``fe_`` output of fetch, while the same selection from
+``sc_redirect_r`` does.

@@ -211,6 +211,10 @@ module ldsp_dr_buffer_sva (
       buffer_pc_q
   )));
 
+  a_full_behind_bundle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (buffer_full_q && !buffer_par_bad && !dec_par_bad) |-> dec_v_r);
+
   a_buffer_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
     (buffer_full_q && !release_r && !kill_r) |=> buffer_full_q && $stable(
