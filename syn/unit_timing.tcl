@@ -1,0 +1,105 @@
+read_sdc [file join [file dirname [info script]] ldsp_unit.sdc]
+
+# Nets are unplaced, so a wire-load model would charge a large net tens of
+# nanoseconds for wire that placement will buffer. The zero model is used and
+# fanout is buffered instead, so the figures count gates only.
+set_wire_load_model -name Zero
+set_max_fanout 12 [current_design]
+repair_design
+
+# PATH GROUPS
+set inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+set flop_starts [all_registers -clock_pins]
+set flop_ends [all_registers -data_pins]
+set outputs [all_outputs]
+set groups {}
+if {[llength $inputs] && [llength $flop_ends]} {
+  lappend groups input-to-flop [list -from $inputs -to $flop_ends]
+}
+if {[llength $flop_starts] && [llength $flop_ends]} {
+  lappend groups flop-to-flop [list -from $flop_starts -to $flop_ends]
+}
+if {[llength $flop_starts] && [llength $outputs]} {
+  lappend groups flop-to-output [list -from $flop_starts -to $outputs]
+}
+if {[llength $inputs] && [llength $outputs]} {
+  lappend groups input-to-output [list -from $inputs -to $outputs]
+}
+if {[llength [get_ports -quiet rst_n]] && [llength $flop_ends]} {
+  lappend groups reset [list -from [get_ports rst_n] -to $flop_ends]
+}
+
+# Start point, end point and the number of cells between them. A path from a
+# flop or macro starts at its output pin, which is not counted.
+# Flops are named by Yosys after nothing useful, so a flop is shown by the net
+# on its output, which keeps the register name.
+proc pin_label {pin} {
+  if {[get_property $pin is_port]} {
+    return [get_full_name $pin]
+  }
+  set cell [get_cells -of_objects $pin]
+  set name [get_full_name $cell]
+  if {[regexp {^_[0-9]+_$} $name]} {
+    foreach output [get_pins -of_objects $cell -filter "direction == output"] {
+      set net [get_nets -quiet -of_objects $output]
+      if {[llength $net] && ![regexp {^_[0-9]+_$} [get_full_name $net]]} {
+        set name [get_full_name $net]
+        break
+      }
+    }
+  }
+  return "$name:[get_property $pin lib_pin_name]"
+}
+
+proc path_summary {path_end} {
+  set pins [lreverse [[$path_end path] pins]]
+  set first [lindex $pins 0]
+  set start ""
+  if {[get_property $first is_port] && [get_full_name $first] ne "clk"} {
+    set start [get_full_name $first]
+  }
+  set cells {}
+  foreach pin $pins {
+    if {![get_property $pin is_port] && [get_property $pin direction] eq "output"} {
+      lappend cells $pin
+    }
+  }
+  if {$start eq ""} {
+    set start [pin_label [lindex $cells 0]]
+    set cells [lrange $cells 1 end]
+  }
+  return [list $start [pin_label [$path_end pin]] [llength $cells]]
+}
+
+proc ns {seconds} {
+  return [format %.2f [expr {$seconds * 1e9}]]
+}
+
+# REPORT
+set summary [open $out/summary.txt w]
+puts $summary "$module, slow corner (1.08 V, 125 C), 15.625 ns, syn/ldsp_unit.sdc"
+puts $summary "No wire-load model (Zero) and no placement, so net delays are zero."
+puts $summary "Fanout is buffered to 12 and the buffers count in the depth."
+puts $summary "Worst setup slack [format %.2f [worst_slack -max]] ns,\
+  total [format %.2f [total_negative_slack -max]] ns,\
+  failing endpoints [sta::endpoint_violation_count max]"
+puts $summary "Cells [llength [get_cells *]], [format %.0f [expr {[rsz::design_area] * 1e12}]] um2 after buffering"
+puts $summary ""
+puts $summary [format "%-16s %8s %8s %6s  %s" group slack arrival depth "start -> end"]
+file delete $out/paths.txt
+foreach {name range} $groups {
+  set ends [find_timing_paths -path_delay max -group_path_count 1 -endpoint_path_count 1 {*}$range]
+  if {[llength $ends] == 0} {
+    puts $summary [format "%-16s %8s" $name "no path"]
+    continue
+  }
+  set path_end [lindex $ends 0]
+  lassign [path_summary $path_end] start end depth
+  puts $summary [format "%-16s %8s %8s %6d  %s -> %s" $name [ns [$path_end slack]] \
+    [ns [$path_end data_arrival_time]] $depth $start $end]
+  set paths [open $out/paths.txt a]
+  puts $paths "=== $name"
+  close $paths
+  report_checks -path_delay max -group_path_count 1 -fields {fanout} -digits 3 {*}$range >> $out/paths.txt
+}
+close $summary
