@@ -86,3 +86,6 @@ export GPL_ROUTABILITY_DRIVEN ?= 1
 export HOLD_SLACK_MARGIN = 0.2
 export SETUP_SLACK_MARGIN = 0.0
 export TNS_END_PERCENT = 100
+
+# REPORTS
+export POST_FINAL_REPORT_TCL = $(LDSP_ROOT)/syn/ldsp_signoff.tcl

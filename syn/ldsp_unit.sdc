@@ -12,19 +12,30 @@ set_input_delay -clock clk -min 0.2 $inputs
 set_output_delay -clock clk -max 10.625 [all_outputs]
 set_output_delay -clock clk -min -0.2 [all_outputs]
 
-# LATE PATHS BETWEEN UNITS
-# The ports are found by name and direction, so every unit on a path times its
-# own share and units without these ports are not affected.
-proc ldsp_late_ports {names leave} {
-  set period 15.625
+# Budget of the listed ports that this unit has
+proc ldsp_ports {names input_max input_min output_max output_min} {
   set in [get_ports -quiet -filter "direction == input" $names]
   set out [get_ports -quiet -filter "direction == output" $names]
   if {[llength $in] > 0} {
-    set_input_delay -clock clk -max [expr {$leave + 0.5}] $in
+    set_input_delay -clock clk -max $input_max $in
+    set_input_delay -clock clk -min $input_min $in
   }
   if {[llength $out] > 0} {
-    set_output_delay -clock clk -max [expr {$period - $leave}] $out
+    set_output_delay -clock clk -max $output_max $out
+    set_output_delay -clock clk -min $output_min $out
   }
+}
+
+# CORE PORTS
+# A unit port that is also a port of the core keeps the budget of the core SDC.
+ldsp_ports {s_axi_* psel penable pwrite paddr pwdata prdata pready pslverr} 6.0 0.5 6.0 0.5
+
+# LATE PATHS BETWEEN UNITS
+# A late output must leave by the given time and its input arrives 0.5 ns
+# later. The ports are found by name and direction, so every unit on a path
+# times its own share and units without these ports are not affected.
+proc ldsp_late_ports {names leave} {
+  ldsp_ports $names [expr {$leave + 0.5}] 0.2 [expr {15.625 - $leave}] -0.2
 }
 
 # The taken decision in R crosses scalar, fetch and the program TCM. The scalar

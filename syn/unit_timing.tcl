@@ -2,10 +2,10 @@ read_sdc [file join [file dirname [info script]] ldsp_unit.sdc]
 
 # Nets are unplaced, so a wire-load model would charge a large net tens of
 # nanoseconds for wire that placement will buffer. The zero model is used and
-# fanout is buffered instead, so the figures count gates only.
+# large nets are buffered by gain, which works without placement, so the
+# figures count gates only.
 set_wire_load_model -name Zero
-set_max_fanout 12 [current_design]
-repair_design
+repair_design -pre_placement -buffer_gain 4.0
 
 # PATH GROUPS
 set inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
@@ -79,7 +79,8 @@ proc ns {seconds} {
 set summary [open $out/summary.txt w]
 puts $summary "$module, slow corner (1.08 V, 125 C), 15.625 ns, syn/ldsp_unit.sdc"
 puts $summary "No wire-load model (Zero) and no placement, so net delays are zero."
-puts $summary "Fanout is buffered to 12 and the buffers count in the depth."
+puts $summary "Large nets are buffered by gain (repair_design -pre_placement -buffer_gain 4)\
+  and the buffers count in the depth."
 puts $summary "Worst setup slack [format %.2f [worst_slack -max]] ns,\
   total [format %.2f [total_negative_slack -max]] ns,\
   failing endpoints [sta::endpoint_violation_count max]"

@@ -1,9 +1,10 @@
 #!/bin/sh
-# Usage: dv/unit/tmr/run.sh BUILD_DIR [SG13G2_NETLIST]   (prints PASS or FAIL)
+# Usage: dv/unit/tmr/run.sh BUILD_DIR [SG13G2_NETLIST [TABLE]]   (prints PASS or FAIL)
 set -u
 build=${1:?build folder}
 netlist=${2:-}
 here=$(cd "$(dirname "$0")" && pwd)
+table=${3:-$here/ldsp_tmr_regs.txt}
 root=$(cd "$here/../../.." && pwd)
 
 # The store buffer comes from the core netlist of make synth when one is given, and is
@@ -45,8 +46,20 @@ fi
 vvp -n "$out/tmr_net.vvp" >"$out/sim.log" 2>&1
 status=$?
 tail -n 12 "$out/sim.log"
-if [ "$status" -eq 0 ] && grep -qx PASS "$out/sim.log"; then
-  exit 0
+if [ "$status" -ne 0 ] || ! grep -qx PASS "$out/sim.log"; then
+  echo FAIL
+  exit 1
 fi
-echo FAIL
-exit 1
+[ -n "$netlist" ] || exit 0
+
+# VOTED REGISTERS OF THE CORE
+# Every register named in the table must be three distinct flops per bit in
+# the core netlist.
+if ! ROOT="$root" TABLE="$table" yosys -q -l "$out/core.log" -c "$here/ldsp_tmr_core.tcl" \
+    >/dev/null 2>&1; then
+  grep -E "^(voted|missing)|ERROR" "$out/core.log"
+  echo FAIL
+  exit 1
+fi
+grep -E "^voted" "$out/core.log"
+echo PASS

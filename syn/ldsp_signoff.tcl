@@ -1,0 +1,47 @@
+# Routed nets and setup and hold of every corner, on the extracted final design
+set report [open $::env(REPORTS_DIR)/6_signoff.rpt w]
+set sta_recovery_removal_checks_enabled 1
+
+# ROUTING
+set signal 0
+set unrouted {}
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net isSpecial] || [$net getSigType] ne "SIGNAL"} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  incr signal
+  if {[$net getWire] eq "NULL"} {
+    lappend unrouted [$net getName]
+  }
+}
+puts $report "signal nets $signal"
+puts $report "unrouted nets [llength $unrouted]"
+foreach name [lrange $unrouted 0 19] {
+  puts $report "  unrouted $name"
+}
+
+# TIMING PER CORNER
+# Slacks come in seconds. Recovery and removal count as setup and hold.
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    set ends [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1000000 \
+      -endpoint_path_count 1 -slack_max 0 -sort_by_slack]
+    set worst [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1 \
+      -endpoint_path_count 1 -sort_by_slack]
+    if {[llength $worst] == 0} {
+      puts $report "$corner $check no path"
+      continue
+    }
+    set slack [expr {[[lindex $worst 0] slack] * 1e9}]
+    set total 0.0
+    foreach path_end $ends {
+      set total [expr {$total + [$path_end slack] * 1e9}]
+    }
+    puts $report [format "%s %s worst %.3f total %.3f failing %d end %s" $corner $check \
+      $slack $total [llength $ends] [get_full_name [[lindex $worst 0] pin]]]
+  }
+}
+close $report
