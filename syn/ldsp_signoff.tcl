@@ -24,24 +24,28 @@ foreach name [lrange $unrouted 0 19] {
 }
 
 # TIMING PER CORNER
-# Slacks come in seconds. Recovery and removal count as setup and hold.
+# Slacks come in seconds. Recovery and removal count as setup and hold. The
+# path ends of one search are gone after the next, so each is read at once.
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
+    set total 0.0
     set ends [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1000000 \
       -endpoint_path_count 1 -slack_max 0 -sort_by_slack]
-    set worst [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1 \
-      -endpoint_path_count 1 -sort_by_slack]
-    if {[llength $worst] == 0} {
-      puts $report "$corner $check no path"
-      continue
-    }
-    set slack [expr {[[lindex $worst 0] slack] * 1e9}]
-    set total 0.0
+    set failing [llength $ends]
     foreach path_end $ends {
       set total [expr {$total + [$path_end slack] * 1e9}]
     }
+    if {$failing == 0} {
+      set ends [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1 \
+        -endpoint_path_count 1 -sort_by_slack]
+    }
+    if {[llength $ends] == 0} {
+      puts $report "$corner $check no path"
+      continue
+    }
+    set worst [lindex $ends 0]
     puts $report [format "%s %s worst %.3f total %.3f failing %d end %s" $corner $check \
-      $slack $total [llength $ends] [get_full_name [[lindex $worst 0] pin]]]
+      [expr {[$worst slack] * 1e9}] $total $failing [get_full_name [$worst pin]]]
   }
 }
 close $report

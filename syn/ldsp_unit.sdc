@@ -1,41 +1,53 @@
 create_clock -name clk -period 15.625 [get_ports clk]
 set_clock_uncertainty 0.3 [get_clocks clk]
 
+# Port delays count from the clock at a flop of the unit, not at the clock
+# port, because the driving or receiving unit has a clock tree too. Counted
+# from the port, every input would need a hold buffer as long as the
+# insertion delay of the unit.
+set clock_reference [lindex [all_registers -edge_triggered -clock_pins] 0]
+
+# Budget of the given ports, by direction
+proc ldsp_ports {ports input_max input_min output_max output_min} {
+  set in {}
+  set out {}
+  foreach port $ports {
+    if {[get_property $port direction] eq "input"} {
+      lappend in $port
+    } elseif {[get_property $port direction] eq "output"} {
+      lappend out $port
+    }
+  }
+  set reference [list -clock clk -reference_pin $::clock_reference]
+  if {[llength $in] > 0} {
+    set_input_delay {*}$reference -max $input_max $in
+    set_input_delay {*}$reference -min $input_min $in
+  }
+  if {[llength $out] > 0} {
+    set_output_delay {*}$reference -max $output_max $out
+    set_output_delay {*}$reference -min $output_min $out
+  }
+}
+
 # ORDINARY PORTS
 # An output to another unit must leave by 5.0 ns and an input from another unit
 # is taken to arrive at 5.5 ns, which leaves 0.5 ns for the wire between units.
 # Any boundary signal may change from 0.2 ns after the clock, so a receiving
 # unit keeps its own hold margin from there and a driver never changes earlier.
 set inputs [delete_from_list [all_inputs] [get_ports clk]]
-set_input_delay -clock clk -max 5.5 $inputs
-set_input_delay -clock clk -min 0.2 $inputs
-set_output_delay -clock clk -max 10.625 [all_outputs]
-set_output_delay -clock clk -min -0.2 [all_outputs]
-
-# Budget of the listed ports that this unit has
-proc ldsp_ports {names input_max input_min output_max output_min} {
-  set in [get_ports -quiet -filter "direction == input" $names]
-  set out [get_ports -quiet -filter "direction == output" $names]
-  if {[llength $in] > 0} {
-    set_input_delay -clock clk -max $input_max $in
-    set_input_delay -clock clk -min $input_min $in
-  }
-  if {[llength $out] > 0} {
-    set_output_delay -clock clk -max $output_max $out
-    set_output_delay -clock clk -min $output_min $out
-  }
-}
+ldsp_ports [concat $inputs [all_outputs]] 5.5 0.2 10.625 -0.2
 
 # CORE PORTS
 # A unit port that is also a port of the core keeps the budget of the core SDC.
-ldsp_ports {s_axi_* psel penable pwrite paddr pwdata prdata pready pslverr} 6.0 0.5 6.0 0.5
+ldsp_ports [get_ports -quiet {s_axi_* psel penable pwrite paddr pwdata prdata pready pslverr}] \
+  6.0 0.5 6.0 0.5
 
 # LATE PATHS BETWEEN UNITS
 # A late output must leave by the given time and its input arrives 0.5 ns
 # later. The ports are found by name and direction, so every unit on a path
 # times its own share and units without these ports are not affected.
 proc ldsp_late_ports {names leave} {
-  ldsp_ports $names [expr {$leave + 0.5}] 0.2 [expr {15.625 - $leave}] -0.2
+  ldsp_ports [get_ports -quiet $names] [expr {$leave + 0.5}] 0.2 [expr {15.625 - $leave}] -0.2
 }
 
 # The taken decision in R crosses scalar, fetch and the program TCM. The scalar
@@ -52,6 +64,11 @@ ldsp_late_ports {fe_line_f1 fe_row_f1} 11.5
 # which run in parallel. The data TCM gets 4.1 ns for the bank priority and
 # the whole-access grant.
 ldsp_late_ports {ls_core_*_r} 10.5
+
+# Read data of the TCM macros goes to fetch and to the load-store unit in the
+# cycle of the read, which only capture it or run the SECDED detection on it.
+# It leaves by 9.0 ns, after a clock-to-data of about 7.5 ns and the bank select.
+ldsp_late_ports {pt_line0_f2 pt_line1_f2 dt_rdata_e2} 9.0
 
 # DRIVE AND LOAD
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X $inputs

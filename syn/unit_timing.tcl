@@ -31,21 +31,48 @@ if {[llength [get_ports -quiet rst_n]] && [llength $flop_ends]} {
 
 # Start point, end point and the number of cells between them. A path from a
 # flop or macro starts at its output pin, which is not counted.
-# Flops are named by Yosys after nothing useful, so a flop is shown by the net
-# on its output, which keeps the register name.
+# Yosys gives flops no useful names, so a flop is shown by the net on its
+# output. Buffering may rename that net, and the name is then looked up behind
+# the buffers.
+proc anonymous {name} {
+  return [regexp {^(_[0-9]+_|net[0-9]+)$} $name]
+}
+
+proc output_net_name {cell depth} {
+  foreach output [get_pins -of_objects $cell -filter "direction == output"] {
+    set net [get_nets -quiet -of_objects $output]
+    if {![llength $net]} {
+      continue
+    }
+    if {![anonymous [get_full_name $net]]} {
+      return [get_full_name $net]
+    }
+    if {$depth == 0} {
+      continue
+    }
+    foreach load [get_pins -quiet -of_objects $net -filter "direction == input"] {
+      set next [get_cells -of_objects $load]
+      if {[string match sg13g2_buf* [get_property [get_property $next liberty_cell] name]]} {
+        set name [output_net_name $next [expr {$depth - 1}]]
+        if {$name ne ""} {
+          return $name
+        }
+      }
+    }
+  }
+  return ""
+}
+
 proc pin_label {pin} {
   if {[get_property $pin is_port]} {
     return [get_full_name $pin]
   }
   set cell [get_cells -of_objects $pin]
   set name [get_full_name $cell]
-  if {[regexp {^_[0-9]+_$} $name]} {
-    foreach output [get_pins -of_objects $cell -filter "direction == output"] {
-      set net [get_nets -quiet -of_objects $output]
-      if {[llength $net] && ![regexp {^_[0-9]+_$} [get_full_name $net]]} {
-        set name [get_full_name $net]
-        break
-      }
+  if {[anonymous $name]} {
+    set net_name [output_net_name $cell 3]
+    if {$net_name ne ""} {
+      set name $net_name
     }
   }
   return "$name:[get_property $pin lib_pin_name]"
