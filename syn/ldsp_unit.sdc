@@ -43,32 +43,41 @@ ldsp_ports [get_ports -quiet {s_axi_* psel penable pwrite paddr pwdata prdata pr
   6.0 0.5 6.0 0.5
 
 # LATE PATHS BETWEEN UNITS
-# A late output must leave by the given time and its input arrives 0.5 ns
-# later. The ports are found by name and direction, so every unit on a path
-# times its own share and units without these ports are not affected.
-proc ldsp_late_ports {names leave} {
+# An output on such a path must leave by the given time and its input arrives
+# 0.5 ns later. The ports are found by name and direction, so every unit on a
+# path times its own share and units without these ports are not affected.
+proc ldsp_path_ports {names leave} {
   ldsp_ports [get_ports -quiet $names] [expr {$leave + 0.5}] 0.2 [expr {15.625 - $leave}] -0.2
 }
 
-# The taken decision in R crosses scalar, fetch and the program TCM. The scalar
-# unit gets 9.5 ns for register read, bypass and compare. Fetch gets 1.5 ns
-# for the target against sequential line select. The program TCM gets 3.3 ns
-# for its bank select and the macro address fan-out, because its redirect
-# grant is a flop and the macro address setup is negative.
-ldsp_late_ports {sc_redirect_r sc_taken_r sc_target_r sc_target_row_r} 9.5
-ldsp_late_ports {fe_line_f1 fe_row_f1} 11.5
+# The R operands start at the register indices of decode, pass through issue
+# to the scalar file, and come back to issue for the bypass. The index leaves
+# decode and issue from flops and wires by 1.0 ns and 2.0 ns, the file gets
+# 3.0 ns for its 32-word read mux, and the bypass 1.5 ns.
+ldsp_path_ports {dec_srd_idx_r} 1.0
+ldsp_path_ports {srf_raddr} 2.0
+ldsp_path_ports {srf_rdata srf_rce srf_rue srf_rsyn} 5.5
+ldsp_path_ports {iss_sop_r} 7.5
 
-# The load-store address, bank set and overlap formed in R end at the grant
-# flops of the data TCM. The load-store unit gets 10.5 ns for the address
-# adder, word span, bank set and the overlap compare over the store buffer,
-# which run in parallel. The data TCM gets 4.1 ns for the bank priority and
-# the whole-access grant.
-ldsp_late_ports {ls_core_*_r} 10.5
+# The taken decision in R goes on to the program TCM address. The scalar unit
+# gets 2.0 ns for the compare and the taken select, fetch 1.0 ns for the
+# target against sequential line select, and the program TCM 3.3 ns for its
+# bank select and the macro address fan-out, because its redirect grant is a
+# flop and the macro address setup is negative.
+ldsp_path_ports {sc_redirect_r sc_taken_r sc_target_r sc_target_row_r} 10.0
+ldsp_path_ports {fe_line_f1 fe_row_f1} 11.5
+
+# The load-store address, bank set and overlap formed in R from the same
+# operands end at the grant flops of the data TCM. The load-store unit gets
+# 3.0 ns for the address adder, word span, bank set and the overlap compare
+# over the store buffer, which run in parallel. The data TCM gets 3.8 ns for
+# the bank priority and the whole-access grant.
+ldsp_path_ports {ls_core_*_r} 11.0
 
 # Read data of the TCM macros goes to fetch and to the load-store unit in the
 # cycle of the read, which only capture it or run the SECDED detection on it.
 # It leaves by 9.0 ns, after a clock-to-data of about 7.5 ns and the bank select.
-ldsp_late_ports {pt_line0_f2 pt_line1_f2 dt_rdata_e2} 9.0
+ldsp_path_ports {pt_line0_f2 pt_line1_f2 dt_rdata_e2} 9.0
 
 # DRIVE AND LOAD
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X $inputs

@@ -124,8 +124,12 @@ Outside CI: `make model` runs the Murphi models with rumur, `make synth`
 synthesizes the core to SG13G2 cells with Yosys and prints the area of each
 unit, `make tmr-netlist` checks the store-buffer flag triplication on that
 netlist, `make gate-sim` starts that netlist from X in Icarus and runs the
-three kernel tests on it in Verilator (`GATE_TESTS` picks among them), and `make pnr` runs the OpenROAD flow (`syn/config.mk`) in `$(BUILD)/pnr`,
-with `make pnr-place-timing` reporting timing after placement.
+three kernel tests on it in Verilator (`GATE_TESTS` picks among them),
+`make unit-timing UNIT=<module>` times one module at the slow corner against
+the unit port budgets, and `make pnr` lays the core out unit by unit with the
+OpenROAD flow (`syn/config.mk`) in `$(BUILD)/pnr`, with `make pnr-report`
+reading the figures of each run and `make pnr-place-timing` reporting timing
+of the whole core after placement.
 `doc/timing.rst` holds the results. `make campaign RUNS=N` runs N single-bit
 upsets on fixed seeds, one per run, and prints the outcome of each class per
 array.
