@@ -83,7 +83,14 @@ endif
 export GPL_ROUTABILITY_DRIVEN ?= 1
 
 # TIMING REPAIR
-export HOLD_SLACK_MARGIN = 0.2
+# A unit run repairs hold after clock tree synthesis against its own port
+# budgets, so it takes a small margin. The whole core is repaired before its
+# clock tree and keeps a larger one.
+ifeq ($(UNIT),ldsp_core)
+  export HOLD_SLACK_MARGIN = 0.2
+else
+  export HOLD_SLACK_MARGIN = 0.05
+endif
 export SETUP_SLACK_MARGIN = 0.0
 export TNS_END_PERCENT = 100
 

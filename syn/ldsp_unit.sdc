@@ -32,10 +32,11 @@ proc ldsp_ports {ports input_max input_min output_max output_min} {
 # ORDINARY PORTS
 # An output to another unit must leave by 5.0 ns and an input from another unit
 # is taken to arrive at 5.5 ns, which leaves 0.5 ns for the wire between units.
-# Any boundary signal may change from 0.2 ns after the clock, so a receiving
-# unit keeps its own hold margin from there and a driver never changes earlier.
+# An output never changes before the clock, and an input is taken to change
+# 0.1 ns after it at the earliest, the clock-to-output of a flop at the fast
+# corner. A receiving unit therefore repairs its own hold from 0.1 ns.
 set inputs [delete_from_list [all_inputs] [get_ports clk]]
-ldsp_ports [concat $inputs [all_outputs]] 5.5 0.2 10.625 -0.2
+ldsp_ports [concat $inputs [all_outputs]] 5.5 0.1 10.625 0.0
 
 # CORE PORTS
 # A unit port that is also a port of the core keeps the budget of the core SDC.
@@ -47,7 +48,7 @@ ldsp_ports [get_ports -quiet {s_axi_* psel penable pwrite paddr pwdata prdata pr
 # 0.5 ns later. The ports are found by name and direction, so every unit on a
 # path times its own share and units without these ports are not affected.
 proc ldsp_path_ports {names leave} {
-  ldsp_ports [get_ports -quiet $names] [expr {$leave + 0.5}] 0.2 [expr {15.625 - $leave}] -0.2
+  ldsp_ports [get_ports -quiet $names] [expr {$leave + 0.5}] 0.1 [expr {15.625 - $leave}] 0.0
 }
 
 # The R operands start at the register indices of decode, pass through issue
