@@ -3,18 +3,231 @@ Loughor-DSP timing and area
 
 The core is laid out with the stock OpenROAD flow scripts for IHP SG13G2 at one
 64 MHz clock (15.625 ns). Both TCMs sit on the PDK's single-port SRAM macros
-and every other bit of state is a flop. These notes hold the layout
-configuration, the area of each unit, the timing measured after global
-placement and the RTL changes that we propose for the paths that fail.
+and every other bit of state is a flop. The core is too large for one routed
+run on this machine, so it is laid out unit by unit, each unit against the
+same port budgets, and the paths between units are timed on the whole core
+after global placement. These notes hold the port budgets, the unit timing
+and layout figures, the area of each unit and the timing of the whole core.
 
-Flow configuration
-------------------
+Port budgets
+------------
 
-``syn/config.mk`` and ``syn/ldsp_core.sdc`` drive the flow. The configuration
-finds the RTL through ``rtl/ldsp_core.f`` from its own folder, so ``make pnr``
-runs in ``$(BUILD)/pnr`` without copying anything into the repository.
-``PNR_TARGET`` names the last flow target (``finish`` by default), and
-``make pnr-place-timing`` reports setup and hold of the placed core.
+``syn/ldsp_unit.sdc`` constrains every unit run, both for ``make unit-timing``
+and for ``make pnr``. It has one clock of 15.625 ns with 0.3 ns of
+uncertainty. The budgets follow from the rule that a signal between units
+leaves a flop or a few gates and arrives early in the cycle. The ports get
+their budget by name and direction, so the same file serves every unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Ports
+     - Leave the driver by
+     - Arrive at the receiver
+     - Minimum
+   * - Every other port between units
+     - 5.0 ns
+     - 5.5 ns
+     - 0.2 ns
+   * - Taken decision out of the scalar unit (``sc_redirect_r``,
+       ``sc_taken_r``, ``sc_target_r``, ``sc_target_row_r``)
+     - 9.5 ns
+     - 10.0 ns
+     - 0.2 ns
+   * - Program line address out of fetch (``fe_line_f1``, ``fe_row_f1``)
+     - 11.5 ns
+     - 12.0 ns
+     - 0.2 ns
+   * - Load-store request, bank set and row formed in R (``ls_core_*_r``)
+     - 10.5 ns
+     - 11.0 ns
+     - 0.2 ns
+   * - TCM read data (``pt_line0_f2``, ``pt_line1_f2``, ``dt_rdata_e2``)
+     - 9.0 ns
+     - 9.5 ns
+     - 0.2 ns
+   * - Ports of the core (AXI and APB)
+     - 9.625 ns
+     - 6.0 ns
+     - 0.5 ns
+
+A maximum output delay is the period less the departure time, so an ordinary
+output has ``set_output_delay -max 10.625``. The minimum is the earliest time
+at which a boundary signal may change. Inputs carry it as their minimum input
+delay and outputs as a minimum output delay of the opposite sign, so every
+receiving unit repairs its own hold from 0.2 ns and no driver may change
+earlier. The 0.5 ns between departure and arrival is left for the wire
+between units. Inputs are driven by ``sg13g2_buf_4`` and outputs load
+0.02 pF. The reset is timed like any other input, as recovery and removal.
+
+The two paths that must cross units late in their cycle are split as
+follows, and the split is stated with its reason in the SDC:
+
+- The taken decision in R reaches the program TCM address. The scalar unit
+  gets 9.5 ns for the register read, bypass and compare, fetch 1.5 ns for
+  the select of target against sequential line, and the program TCM 3.3 ns
+  for its bank select and the fan-out to the macro address pins. The
+  program TCM decides its redirect grant a cycle ahead, so
+  ``fe_redirect_f1`` keeps the ordinary budget.
+- The load-store address, bank set and overlap formed in R reach the grant
+  flops of the data TCM. The load-store unit gets 10.5 ns for the address
+  adder, word span, bank set and overlap compare, which run in parallel, and
+  the data TCM 4.1 ns for the bank priority and the whole-access grant. The
+  ports are matched by the pattern ``ls_core_*_r``, so a request port of R
+  must be named that way.
+
+The TCM read data is not a control signal, but it leaves a macro 7.3 ns to
+7.5 ns after the clock and is only captured or checked in the next unit, so
+it gets a budget of its own. ``syn/ldsp_core.sdc`` keeps the budgets of the
+whole core, with 6.0 ns (max) and 0.5 ns (min) on every port, the reset
+timed as recovery and removal, and a false path from the interrupt, halt and
+run inputs, which enter only through the two-flop synchronizer
+``ldsp_sync``.
+
+Unit timing
+-----------
+
+``make unit-timing UNIT=<module>`` synthesizes one module of
+``rtl/ldsp_core.f`` with everything below it and times it at the slow corner
+(1.08 V, 125 C) against ``syn/ldsp_unit.sdc``. The script is
+``syn/unit_timing.sh TREE MODULE OUTDIR``, so it runs on any tree with the
+budgets of this one. It writes ``summary.txt`` and the full paths in
+``paths.txt``.
+
+- Yosys flattens the module and maps it with ``abc -D 15625`` against the
+  slow-corner liberty. Adders come out of ``synth`` as Brent-Kung carry trees
+  and ABC maps them for delay, so they are not ripple chains. The flow's own
+  synthesis is not used here.
+- The SRAM macros are black boxes from ``syn/ldsp_macros_bb.v`` with the
+  timing of their slow-corner liberty.
+- The nets are not placed, and no wire-load model is used (the liberty's
+  ``Zero`` model). A wire-load model charges a net of a few hundred loads tens
+  of nanoseconds, which says nothing about the logic. Large nets are buffered
+  by gain instead (``repair_design -pre_placement``), and these buffers count
+  in the logic depth. The figures therefore have no wires.
+- The summary gives the worst setup path of each group (input to flop, flop
+  to flop, flop to output, input to output) and of the reset, with its start
+  and end point and the number of cells between them. A flop or macro output
+  is a start point, a flop or macro input an end point.
+
+Note that an input-to-output path between two ordinary ports cannot meet the
+budgets (it arrives at 5.5 ns and must leave by 5.0 ns), because such a path
+breaks the rule it is derived from.
+
+The figures below are from ``make unit-timing`` on this revision, before the
+control paths are moved onto flops. Slacks are in ns, and the logic depth of
+each worst path is given in parentheses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 10 10 14 14 14 14
+
+   * - Module
+     - Cells
+     - Worst (ns)
+     - Failing
+     - Input to flop
+     - Flop to flop
+     - Flop to output
+     - Input to output
+   * - ``ldsp_fetch``
+     - 14,796
+     - -6.42
+     - 25
+     - -0.55 (29)
+     - 5.86 (43)
+     - -4.00 (39)
+     - -6.42 (3)
+   * - ``ldsp_ptcm``
+     - 4,436
+     - -8.29
+     - 5
+     - 1.37 (9)
+     - 7.43 (2)
+     - 0.18 (18)
+     - -8.29 (6)
+   * - ``ldsp_decode``
+     - 3,088
+     - -6.21
+     - 2
+     - 1.61 (15)
+     - 11.69 (16)
+     - 0.22 (0)
+     - -6.21 (1)
+   * - ``ldsp_issue``
+     - 42,152
+     - -3.56
+     - 1,693
+     - -1.03 (54)
+     - 4.46 (53)
+     - 1.06 (22)
+     - -3.56 (20)
+   * - ``ldsp_lsu``
+     - 54,261
+     - -2.14
+     - 939
+     - -0.66 (41)
+     - 9.21 (33)
+     - -1.95 (37)
+     - -2.14 (8)
+   * - ``ldsp_stbuf``
+     - 32,041
+     - -4.25
+     - 867
+     - 7.57 (12)
+     - 9.94 (27)
+     - -1.33 (28)
+     - -4.25 (22)
+   * - ``ldsp_dtcm``
+     - 35,671
+     - -9.05
+     - 79
+     - 0.29 (55)
+     - 5.48 (56)
+     - -3.86 (49)
+     - -9.05 (48)
+   * - ``ldsp_commit``
+     - 14,314
+     - -8.27
+     - 1,933
+     - 1.04 (46)
+     - 5.40 (50)
+     - -7.18 (58)
+     - -8.27 (42)
+
+Every module fails mainly on paths that cross it in one cycle, which the
+budgets forbid. The worst of each:
+
+- ``ldsp_fetch``: ``sc_redirect_r`` to ``fe_redirect_f1`` (-6.42 ns), and
+  ``last_line_q`` to ``fe_redirect_f1`` through 39 cells (-4.00 ns).
+- ``ldsp_ptcm``: ``fe_line_f1`` to the DMA grant ``pt_dma_gnt`` (-8.29 ns).
+- ``ldsp_decode``: ``sc_redirect_r`` to the D take ``dec_take_d``
+  (-6.21 ns).
+- ``ldsp_issue``: the vector register indices of decode to ``iss_issue_r``
+  (-3.56 ns), and to the E1 parity flop through 54 cells (-1.03 ns).
+- ``ldsp_lsu``: ``ij_index`` to ``ls_par_err_c`` (-2.14 ns), the
+  store-buffer pointers to ``ls_sb_err_syn`` (-1.95 ns), and the R operand
+  ``iss_sop_r`` to the E1 pointer register (-0.66 ns).
+- ``ldsp_stbuf``: ``check_word_i`` to ``overlap_o`` (-4.25 ns), and the head
+  pointer to the drain code ``ls_drn_code`` (-1.33 ns).
+- ``ldsp_dtcm``: ``axi_dt_addr`` to the scrubber grant ``dt_scr_gnt``
+  through 48 cells (-9.05 ns), because every grant is formed from this
+  cycle's requests.
+- ``ldsp_commit``: ``iss_pc_c`` to the loop count ``cm_lc1`` (-8.27 ns), and
+  the control registers to ``cm_rev_more`` through 58 cells (-7.18 ns).
+
+Layout unit by unit
+-------------------
+
+``make pnr`` runs the flow once for each top-level unit of ``ldsp_core``, one
+run after the other, in ``$(BUILD)/pnr``. ``UNIT=<module>`` runs one of them,
+and ``UNIT=ldsp_core`` lays out the whole core with ``syn/ldsp_core.sdc``.
+``syn/config.mk`` takes the unit as its design name, so the runs share one
+configuration and keep their results apart under the unit's name. A unit with
+two modules in the unit table (decode and issue, the vector register file and
+the accumulators) is run per module, which also keeps every run under 60,000
+cells.
 
 .. list-table::
    :header-rows: 1
@@ -26,45 +239,37 @@ runs in ``$(BUILD)/pnr`` without copying anything into the repository.
      - ``SYNTH_HDL_FRONTEND = slang``, ``SYNTH_ARGS = -noabc``
    * - Corners
      - ``slow`` (1.08 V, 125 C) and ``fast`` (1.32 V, -40 C, macros -55 C)
-   * - Macros
-     - 32 data macros (16 x ``1024x32`` and 16 x ``1024x8``), 6 program
-       macros (4 x ``1024x64`` and 2 x ``1024x16``), placed by the macro
-       placer with a 20 um halo
-   * - Die and core
-     - 4500 x 4500 um die, core 20 um inside it
-   * - Macro power
-     - ``VDD!`` and ``VDDARRAY!`` to ``VDD``, ``VSS!`` to ``VSS``, Metal5
-       stripes over the Metal4 macro pins, joined to the TopMetal1 core grid
-       (``syn/ldsp_pdn.tcl``)
+   * - Constraints
+     - ``syn/ldsp_unit.sdc`` for a unit, ``syn/ldsp_core.sdc`` for the core
+   * - Floorplan of a unit without macros
+     - ``CORE_UTILIZATION = 40``, square, core 20 um inside the die
+   * - Floorplan of a TCM
+     - 2400 x 2400 um die for the data TCM (32 macros), 1800 x 1800 um for
+       the program TCM (6 macros), 20 um macro halo, macro power grid of
+       ``syn/ldsp_pdn.tcl``
+   * - Smallest units
+     - ``ldsp_sync``, ``ldsp_repair`` and ``ldsp_inject`` get a 160 x 160 um
+       die, because the power ring needs a core of 100 um
    * - Placement
-     - density 0.55, routability-driven, not timing-driven
+     - density 0.60, timing- and routability-driven (the whole core 0.55,
+       routability-driven only)
    * - Repair margins
      - ``HOLD_SLACK_MARGIN = 0.2``, ``SETUP_SLACK_MARGIN = 0``
+   * - Final report
+     - ``syn/ldsp_signoff.tcl`` writes ``6_signoff.rpt`` with the unrouted
+       net count and setup and hold of each corner on the extracted design
 
-The flow's floorplan step normally runs a setup repair before placement. On
-an unplaced netlist it would size cells against wire-load models, so we set
-``REMOVE_ABC_BUFFERS`` instead. Global placement is not timing-driven, to keep
-the first run of 270,000 cells short on a shared machine. We have not
-measured what timing-driven placement would change.
+The floorplan step normally runs a setup repair before placement. On an
+unplaced netlist it would size cells against wire-load models, so we set
+``REMOVE_ABC_BUFFERS`` instead. ``make pnr-report`` (and ``make pnr`` at its
+end) runs ``syn/pnr_report.py``, which reads every run's route metrics,
+final metrics and ``6_signoff.rpt`` and prints one line per unit. It fails
+when a report or one of its figures is missing, and with a separate status
+when a unit has an unrouted net, a router DRC violation or a negative setup
+or hold slack at either corner. Recovery and removal of the reset count as
+setup and hold in that report.
 
-Port constraints
-~~~~~~~~~~~~~~~~
-
-Every input except the clock has ``set_input_delay`` of 6.0 ns (max) and
-0.5 ns (min), and every output has ``set_output_delay`` of 6.0 ns (max) and
-0.5 ns (min), so the SoC fabric owns 40 % of the period on each side. The reset
-is released synchronously and is timed as recovery and removal against the
-same delays. There is one timing exception:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Exception
-     - Reason
-   * - ``set_false_path -from {irq_i[*] halt_i run_i}``
-     - The interrupt, halt and run lines are asynchronous and enter only
-       through the two-flop synchronizer ``ldsp_sync``.
+LAYOUT_FIGURES
 
 Area per unit
 -------------
@@ -251,130 +456,58 @@ places where the logic seemed to do the same work twice.
   first and decodes only those nine, each from its own E3 code word. A Yosys
   ``synth`` of the unit alone went from 7,056 to 4,572 generic cells.
 
-Timing after global placement
------------------------------
+Timing of the whole core
+------------------------
 
-The whole core went through floorplan, macro placement, power grid, global
-placement and the flow's repair step (stage ``3_4_place_resized``) in 72
-minutes on this machine, with three threads and the netlist of ``make synth``
-given to the flow::
+The paths between units are timed on the whole core after global placement.
+The netlist of ``make synth`` is given to the flow, which runs floorplan,
+macro placement, power grid, global placement and its repair step (stage
+``3_4_place_resized``), and ``make pnr-place-timing`` then reports setup at
+the slow corner and hold at the fast corner with placement parasitics,
+before clock tree synthesis::
 
-    make pnr JOBS=3 PNR_NETLIST=$(BUILD)/synth/ldsp_core_syn.v \
+    make pnr UNIT=ldsp_core JOBS=3 PNR_NETLIST=$(BUILD)/synth/ldsp_core_syn.v \
       PNR_TARGET=$(BUILD)/pnr/results/ihp-sg13g2/ldsp_core/base/3_4_place_resized.odb
     make pnr-place-timing
 
-The run was made in a build folder of its own with the same configuration,
-so the two commands above are how it is repeated. The run that synthesizes with
-the flow's own Yosys script was started 46 minutes earlier. Its synthesis
-took 88 minutes, nearly all of it ABC mapping of the flat core, and gave
-578,637 cells and 10.81 mm2 with the macros (its ``synth_stat.txt``), about
-2.3 mm2 more standard cells than ``make synth``. It was in global placement
-when these notes were written, so it has no timing figures here. The macro placer put the
-38 macros along the four edges of the die. The power grid step reported 135
-missing Metal1-to-TopMetal1 vias near the top edge, which we have not looked
-into yet. Routability-driven placement ended with 14 % of
-the global routing tiles overflowed (weighted congestion 1.12 on Metal2 to
-Metal5), so routing will need more area or fewer wide buses across the die.
-
-``make pnr-place-timing`` loads the repaired placement, estimates placement
-parasitics and reports both corners. Setup is at the slow corner and hold at
-the fast corner, before clock tree synthesis (ideal clock).
+The first run took 72 minutes with three threads. The run with the flow's own
+synthesis was not finished; its synthesis alone took 88 minutes and gave
+578,637 cells, about 2.3 mm2 more standard cells than ``make synth``.
+Routability-driven placement of the whole core ended with 14 % of the global
+routing tiles overflowed (weighted congestion 1.12 on Metal2 to Metal5).
 
 .. list-table::
    :header-rows: 1
    :widths: 50 25 25
 
-   * - Figure
-     - Setup, slow
-     - Hold, fast
-   * - Worst slack
+   * - Figure (slow corner, placement parasitics)
+     - First run
+     - Round 1
+   * - Worst setup slack
      - -38.29 ns
-     - -0.35 ns
+     - -26.68 ns
    * - Total negative slack
      - -251,079 ns
-     - -1,790 ns
+     - -293,991 ns
    * - Failing endpoints (clk group)
      - 21,603
-     - 23,243
-   * - Failing recovery checks of the reset
-     - 150, worst -0.42 ns
-     -
-   * - Standard cells after repair
-     - 314,027 (4.67 mm2)
-     -
-
-Hold is repaired only after clock tree synthesis in this flow, so the hold
-figures only say that the 0.2 ns margin will cost buffers. The reset
-recovery failures come from the unbuffered reset tree and the flow's clock and
-reset buffering has not run yet.
-
-The twenty worst setup endpoints all end in the read burst counter of the
-AXI port (``u_axi/u_rd/u_burst``) at -38.29 ns to -38.06 ns, and every one
-of them has the same start point and logic. The failing endpoints by unit:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 30 40
-
-   * - Unit
-     - Failing endpoints
-     - Worst slack (ns)
-   * - axi
-     - 224
-     - -38.29
-   * - fetch
-     - 323
-     - -34.12
-   * - ptcm (macro pins)
-     - 84
-     - -33.62
-   * - issue
-     - 2,009
-     - -31.12
-   * - decode
-     - 229
-     - -30.80
-   * - lsu
-     - 4,437
-     - -26.81
-   * - scalar
-     - 159
-     - -25.88
-   * - valu
-     - 513
-     - -25.77
-   * - vmac
-     - 1,732
-     - -24.18
-   * - errctl
-     - 446
-     - -24.07
-   * - dtcm (macro pins and arbiters)
-     - 1,941
-     - -19.33
-   * - vrf
-     - 4,992
-     - -8.23
-   * - srf
-     - 1,248
-     - -6.04
-   * - acc
-     - 2,674
-     - -4.39
-   * - commit
-     - 592
-     - -2.18
-
-The paths out of both TCM macros meet timing (+1.33 ns from the data TCM
-outputs, +5.02 ns from the program TCM outputs), as do the output ports
-(+2.17 ns) and the inputs (+2.20 ns).
+     - 22,478
+   * - Worst reset recovery slack
+     - -0.42 ns
+     - -1.27 ns
+   * - Worst hold slack, fast corner, before clock tree
+     - -0.35 ns
+     - -0.21 ns
+   * - Cells after repair, macros included
+     - 314,027
+     - 383,849
 
 The worst path
 ~~~~~~~~~~~~~~
 
-Nearly every failing unit sits on one combinational chain that starts at the
-E2 result register of the scalar unit and runs through six units. The times
-are arrival times at the slow corner.
+In the first run nearly every failing unit sat on one combinational chain
+that starts at the E2 result register of the scalar unit and runs through six
+units. The times are arrival times at the slow corner.
 
 .. list-table::
    :header-rows: 1
@@ -420,228 +553,65 @@ are arrival times at the slow corner.
      - axi
      - DMA read grant into the read burst counter
 
-The same chain ends at the program TCM macro address (-33.62 ns), enable
-(-33.33 ns) and read enable (-33.38 ns) pins, at the loop counters of fetch
-(-34.12 ns), at the E1 operand registers of issue that recapture forwarded
-values during a hold (-31.12 ns), and, through the bank arbiters, at the
-data TCM macro address (-17.87 ns) and data (-19.33 ns) pins. The E1 part
-alone, from the scalar result register to ``ls_hold_e1``, takes 26.9 ns
-against a budget of 15.3 ns, and the R-stage part from ``ls_hold_e1`` to the
-program TCM address takes another 17 ns. Both paths that we expected to be
-long are therefore one path, because the taken-branch redirect is
-qualified by issue and issue by the E1 hold.
+The taken-branch redirect was qualified by issue and issue by the E1 hold,
+so the two paths that we expected to be long were one path. Two rounds of RTL
+changes (DR-26 to DR-34 of ``doc/design_review.rst``) moved the address
+generator, bank set and overlap into R, took the hold and the squash off the
+redirect, had D register the branch targets and rows, and put two-beat
+queues with registered grants between the AXI port and both TCMs. After
+round 1 the worst path started at the triplicated store-buffer head pointer
+and ran through the head's SECDED decode, the data TCM arbiter and
+``ls_hold_e1`` (22.5 ns), then the hold fan-out, ``iss_issue_r`` and the D
+take (34.2 ns) to the ripple decrement of the aligner's loop count
+(41.8 ns). Round 2 was synthesized but not placed. The control paths of
+that chain are now being moved onto flops, and the figures of the units as
+they stand on this revision are those of the unit timing above.
 
-RTL changes for timing
-~~~~~~~~~~~~~~~~~~~~~~
+Voted registers on the netlist
+------------------------------
 
-We made two rounds of RTL changes, each kept cycle for cycle within the
-specification's figures (two-cycle taken branch, 12-cycle replay limit,
-85 % MAC-slot use, DMA wait and throughput), and each reviewed as
-DR-26 to DR-34 of ``doc/design_review.rst`` where the pipeline or an arbiter
-changed.
+``make tmr-netlist`` checks the voted registers on the SG13G2 netlist of
+``make synth`` in two steps.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 10 30 60
+- It takes ``ldsp_stbuf`` out of the netlist and runs the check of
+  ``dv/unit/tmr`` on it with the PDK cell models in Icarus. A store whose
+  valid or committed flag is cleared in any one copy must drain exactly once
+  with its own bank, row and code, for all six cases. A cell-model flop keeps
+  its state in a primitive, so the upset is applied by forcing the copy's
+  output for one clock, which the voter and the next state see as a flipped
+  flop.
+- It flattens the whole core and checks every register named in
+  ``dv/unit/tmr/ldsp_tmr_regs.txt``. Each row gives the instance path of an
+  ``ldsp_tmr_reg`` in the core and its width, and every bit must have three
+  distinct flops, one per copy, each driving the voter. A row that names no
+  register, or a register whose copies were merged, fails the check. A third
+  argument of ``dv/unit/tmr/run.sh`` takes another table.
 
-   * - Round
-     - Path
-     - Change
-   * - 1
-     - E1 hold (forward, AGU, overlap, arbiter)
-     - The base and index of a load or store are read in R. The address
-       generator, word span, bank set, rows, lanes and an overlap vector over
-       the store-buffer entries are formed in R and registered into E1 with
-       parity, so E1 arbitrates from flops. The post-modified pointer is
-       forwarded to R from its E1 register. A base from the SB ALU in the
-       bundle before now costs one stall (``doc/isa.rst``).
-   * - 1
-     - Redirect qualified by the hold
-     - A taken transfer sends its redirect from R once its own operands are
-       ready, whether or not E1 holds. A flag kept with the R bundle stops a
-       second redirect. The E1 hold and the squash no longer reach the
-       program TCM.
-   * - 1
-     - Branch target
-     - D computes the target, loop-end and fall-through PCs and registers
-       them into R under the D-to-R parity, so R only selects.
-   * - 1
-     - Program TCM grant to the AXI counters
-     - Each AXI channel feeds its TCM port from a two-beat queue and retires
-       a beat on a registered grant, for both TCMs, so no arbitration reaches
-       a burst counter in its own cycle.
-   * - 2
-     - Branch compare to the macro address
-     - D also registers the even-bank row of the target and the
-       fall-through, JR and CALLR form both candidate rows in parallel, and
-       the program TCM ranks the replay on the fetch flag alone. The 10-bit
-       increment before the macro address pins is gone.
-   * - 2
-     - E1 field parity
-     - The post-modified pointer is checked by a complemented copy instead
-       of sitting in the E1 parity tree behind the pointer adder.
-
-After round 1 the worst path no longer runs through the address generator,
-the redirect or the AXI counters. It starts at the triplicated store-buffer
-head pointer and runs through the entry select, the SECDED decode of the
-head's address and mask word, its bank set, the data TCM arbiter, the core
-grant and ``ls_hold_e1`` (22.5 ns), then the hold fan-out, ``iss_issue_r``,
-the D take (34.2 ns), the aligner step and the ripple decrement of the
-aligner's loop count (41.8 ns). Round 2 did not touch that path.
-
-The changes we see for the next round, none of them made yet:
-
-- Register the corrected address, masks and bank set of the store-buffer
-  head when the head changes, with their own check bits, so a drain
-  requests its banks from flops.
-- Decouple the D take from this cycle's issue with a one-entry buffer
-  between D and R, so ``ls_hold_e1`` ends at R.
-- Keep the decremented loop counts in registers so that a step only
-  selects.
-- Buffer or duplicate the hold per consuming unit (about 3,000 E1 enables).
-
-Timing after the changes
-~~~~~~~~~~~~~~~~~~~~~~~~
-
-Round 1 was synthesized with ``make synth`` and placed and timed with the
-same two commands as the first run, in a build folder of its own, on an
-integration revision that also carried the smaller load correction that we
-later withdrew (above). The run took 2 hours on the shared machine. Round 2
-was started the same way but stopped after synthesis, because it could not
-finish in the time left, so its only figures are the unit syntheses of the
-changed modules in the table below.
+The table holds the store-buffer pointers and flags for now. The voted hold
+and squash copies and the replay and repair request flops are added to it
+with their instance paths as they land.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 25 25
+   :widths: 60 20 20
 
-   * - Figure (slow corner, placement parasitics)
-     - Before
-     - Round 1
-   * - Worst setup slack
-     - -38.29 ns
-     - -26.68 ns
-   * - Total negative slack
-     - -251,079 ns
-     - -293,991 ns
-   * - Failing endpoints (clk group)
-     - 21,603
-     - 22,478
-   * - Worst reset recovery slack
-     - -0.42 ns
-     - -1.27 ns
-   * - Worst hold slack, fast corner, before clock tree
-     - -0.35 ns
-     - -0.21 ns
-   * - Cells after repair, macros included
-     - 314,027
-     - 383,849
+   * - Register (``dv/unit/tmr/ldsp_tmr_regs.txt``)
+     - Width
+     - Flops
+   * - ``u_lsu.u_stbuf.u_tmr_ptr``
+     - 12
+     - 36
+   * - ``u_lsu.u_stbuf.u_tmr_valid``
+     - 8
+     - 24
+   * - ``u_lsu.u_stbuf.u_tmr_committed``
+     - 8
+     - 24
 
-The worst slack moved up by 11.6 ns in round 1, but the total got worse,
-because every unit's E1 registers still wait for the hold and the design
-grew. Worst setup slack per unit after round 1:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 30 40
-
-   * - Unit
-     - Failing endpoints
-     - Worst slack (ns)
-   * - fetch
-     - 494
-     - -26.68
-   * - issue
-     - 1,929
-     - -25.99
-   * - errctl
-     - 583
-     - -25.52
-   * - decode
-     - 255
-     - -22.55
-   * - dtcm
-     - 1,979
-     - -22.47
-   * - scrub
-     - 90
-     - -21.50
-   * - lsu
-     - 4,541
-     - -20.17
-   * - ptcm
-     - 183
-     - -19.63
-   * - vmac
-     - 1,695
-     - -19.05
-   * - valu
-     - 515
-     - -17.64
-   * - scalar
-     - 169
-     - -17.21
-   * - axi
-     - 6
-     - -16.72
-   * - vrf
-     - 4,992
-     - -14.94
-   * - srf
-     - 1,248
-     - -11.25
-   * - acc
-     - 3,008
-     - -10.94
-   * - commit
-     - 748
-     - -9.64
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 25 25
-
-   * - Round 2 path, unit synthesis with ``abc -D 15625``, no placement
-     - Before
-     - After
-   * - ``fe_redirect_f1`` to the program TCM macro address
-     - 4.05 ns
-     - 1.54 ns
-   * - D syllable to the R target (``sc_target_r``)
-     - 5.81 ns
-     - 3.61 ns
-   * - Load-store unit inputs to the E1 field parity flop
-     - 9.09 ns
-     - 6.96 ns
-
-These unit figures have no wires and inputs at time zero, so they only rank
-the changes.
-
-Store-buffer flag triplication on the netlist
----------------------------------------------
-
-``make tmr-netlist`` takes ``ldsp_stbuf`` out of the SG13G2 netlist of
-``make synth`` and runs the check of ``dv/unit/tmr`` on it with the PDK cell
-models in Icarus. On the netlist of this revision it passed:
-
-- each of the 12 pointer bits and the 8 valid and 8 committed flags has
-  three distinct ``sg13g2_dfrbpq_1`` flops, one per copy, each driving the
-  voter, 84 flops in all,
-- a store whose valid or committed flag is cleared in any one copy drains
-  exactly once with its own bank, row and code, for all six cases.
-
-A cell-model flop keeps its state in a primitive, so the upset is applied by
-forcing the copy's output for one clock, which the voter and the next state
-see as a flipped flop. Forcing two copies of the valid flag makes the check
-fail, as it must. The check needs the PDK, so it runs outside CI, while the
-generic-netlist check of ``dv/unit/tmr`` stays in CI.
+The check needs the PDK, so it runs outside CI, while the generic-netlist
+check of ``dv/unit/tmr`` stays in CI.
 
 Not done yet
 ------------
 
-- Clock tree synthesis, routing and the fast-corner hold repair have not
-  been run. ``make pnr`` goes on to them but has not been run past
-  placement.
-- The run with the flow's own synthesis has not reached placement.
-- Timing is not closed after two rounds of RTL changes. The changes listed
-  for a next round above are not made.
+NOT_DONE

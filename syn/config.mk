@@ -94,5 +94,10 @@ endif
 export SETUP_SLACK_MARGIN = 0.0
 export TNS_END_PERCENT = 100
 
+ifneq ($(UNIT),ldsp_core)
+  export PRE_CTS_TCL = $(LDSP_ROOT)/syn/ldsp_repair.tcl
+  export PRE_GLOBAL_ROUTE_TCL = $(LDSP_ROOT)/syn/ldsp_repair.tcl
+endif
+
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(LDSP_ROOT)/syn/ldsp_signoff.tcl
