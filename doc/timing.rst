@@ -20,62 +20,85 @@ their budget by name and direction, so the same file serves every unit.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 22 22 22
+   :widths: 46 18 18 18
 
    * - Ports
      - Leave the driver by
      - Arrive at the receiver
-     - Minimum
+     - Earliest change at the receiver
    * - Every other port between units
      - 5.0 ns
      - 5.5 ns
-     - 0.2 ns
-   * - Taken decision out of the scalar unit (``sc_redirect_r``,
-       ``sc_taken_r``, ``sc_target_r``, ``sc_target_row_r``)
-     - 9.5 ns
+     - 0.1 ns
+   * - Scalar register indices out of decode (``dec_srd_idx_r``)
+     - 1.0 ns
+     - 1.5 ns
+     - 0.1 ns
+   * - Scalar file read address out of issue (``srf_raddr``)
+     - 2.0 ns
+     - 2.5 ns
+     - 0.1 ns
+   * - Scalar file read data and flags (``srf_rdata``, ``srf_rce``, ``srf_rue``, ``srf_rsyn``)
+     - 5.5 ns
+     - 6.0 ns
+     - 0.1 ns
+   * - R operands out of issue (``iss_sop_r``)
+     - 7.5 ns
+     - 8.0 ns
+     - 0.1 ns
+   * - Taken decision out of the scalar unit (``sc_redirect_r``, ``sc_taken_r``, ``sc_target_r``, ``sc_target_row_r``)
      - 10.0 ns
-     - 0.2 ns
+     - 10.5 ns
+     - 0.1 ns
    * - Program line address out of fetch (``fe_line_f1``, ``fe_row_f1``)
      - 11.5 ns
      - 12.0 ns
-     - 0.2 ns
+     - 0.1 ns
    * - Load-store request, bank set and row formed in R (``ls_core_*_r``)
-     - 10.5 ns
      - 11.0 ns
-     - 0.2 ns
+     - 11.5 ns
+     - 0.1 ns
    * - TCM read data (``pt_line0_f2``, ``pt_line1_f2``, ``dt_rdata_e2``)
      - 9.0 ns
      - 9.5 ns
-     - 0.2 ns
+     - 0.1 ns
    * - Ports of the core (AXI and APB)
      - 9.625 ns
      - 6.0 ns
      - 0.5 ns
 
 A maximum output delay is the period less the departure time, so an ordinary
-output has ``set_output_delay -max 10.625``. The minimum is the earliest time
-at which a boundary signal may change. Inputs carry it as their minimum input
-delay and outputs as a minimum output delay of the opposite sign, so every
-receiving unit repairs its own hold from 0.2 ns and no driver may change
-earlier. The 0.5 ns between departure and arrival is left for the wire
+output has ``set_output_delay -max 10.625``. An output has a minimum output
+delay of 0, so it never changes before the clock, and an input is taken to
+change 0.1 ns after the clock at the earliest, the clock-to-output of a flop
+at the fast corner. Every receiving unit therefore repairs its own hold from
+0.1 ns. The 0.5 ns between departure and arrival is left for the wire
 between units. Inputs are driven by ``sg13g2_buf_4`` and outputs load
 0.02 pF. The reset is timed like any other input, as recovery and removal.
 
-The two paths that must cross units late in their cycle are split as
-follows, and the split is stated with its reason in the SDC:
+Port delays count from the clock at a flop of the unit (``-reference_pin``),
+not from the clock port. The other units have clock trees too, and a delay
+counted from the port would call for a hold buffer as long as the insertion
+delay on every input. Before clock tree synthesis the two are the same.
 
-- The taken decision in R reaches the program TCM address. The scalar unit
-  gets 9.5 ns for the register read, bypass and compare, fetch 1.5 ns for
-  the select of target against sequential line, and the program TCM 3.3 ns
-  for its bank select and the fan-out to the macro address pins. The
-  program TCM decides its redirect grant a cycle ahead, so
-  ``fe_redirect_f1`` keeps the ordinary budget.
-- The load-store address, bank set and overlap formed in R reach the grant
-  flops of the data TCM. The load-store unit gets 10.5 ns for the address
-  adder, word span, bank set and overlap compare, which run in parallel, and
-  the data TCM 4.1 ns for the bank priority and the whole-access grant. The
-  ports are matched by the pattern ``ls_core_*_r``, so a request port of R
-  must be named that way.
+The two paths that must cross units late in their cycle start at the same R
+operands, so the split begins at the register indices of decode:
+
+- The indices leave decode from flops and pass through issue as wires (1.0 ns
+  and 2.0 ns). The scalar file gets 3.0 ns for its 32-word read mux and issue
+  1.5 ns for the operand bypass, whose select is registered.
+- The taken decision reaches the program TCM address. The scalar unit gets
+  2.0 ns for the compare and the taken select, fetch 1.0 ns for the select of
+  target against sequential line, and the program TCM 3.3 ns for its bank
+  select and the fan-out to the macro address pins. The program TCM decides
+  its redirect grant a cycle ahead, so ``fe_redirect_f1`` keeps the ordinary
+  budget.
+- The load-store address, bank set and overlap reach the grant flops of the
+  data TCM. The load-store unit gets 3.0 ns for the address adder, word span,
+  bank set and overlap compare, which run in parallel, and the data TCM
+  3.8 ns for the bank priority and the whole-access grant. The ports are
+  matched by the pattern ``ls_core_*_r``, so a request port of R must be
+  named that way.
 
 The TCM read data is not a control signal, but it leaves a macro 7.3 ns to
 7.5 ns after the clock and is only captured or checked in the next unit, so
@@ -254,7 +277,11 @@ cells.
      - density 0.60, timing- and routability-driven (the whole core 0.55,
        routability-driven only)
    * - Repair margins
-     - ``HOLD_SLACK_MARGIN = 0.2``, ``SETUP_SLACK_MARGIN = 0``
+     - ``HOLD_SLACK_MARGIN = 0.05`` for a unit and 0.2 for the whole core,
+       ``SETUP_SLACK_MARGIN = 0``
+   * - Hold buffers
+     - up to 50 % of the cells of a unit (``syn/ldsp_repair.tcl``), where
+       the flow stops at 20 %
    * - Final report
      - ``syn/ldsp_signoff.tcl`` writes ``6_signoff.rpt`` with the unrouted
        net count and setup and hold of each corner on the extracted design
@@ -269,7 +296,55 @@ when a unit has an unrouted net, a router DRC violation or a negative setup
 or hold slack at either corner. Recovery and removal of the reset count as
 setup and hold in that report.
 
-LAYOUT_FIGURES
+``ldsp_axi`` is the first unit laid out to the end, a unit that the
+control-path changes do not touch. It ran with two threads and took
+29 minutes on the shared machine, most of it global and detailed routing::
+
+    make pnr UNIT=ldsp_axi JOBS=2
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - ``ldsp_axi`` after routing and extraction
+     - Slow corner
+     - Fast corner
+   * - Worst setup slack
+     - 1.058 ns
+     - 3.245 ns
+   * - Worst hold slack
+     - 0.396 ns
+     - 0.018 ns
+   * - Reset recovery, worst slack
+     - 7.543 ns
+     - 8.929 ns
+   * - Reset removal, worst slack
+     - 0.454 ns
+     - 0.050 ns
+   * - Unrouted nets, of 7,783 signal nets
+     - 0
+     -
+   * - Router DRC violations
+     - 0
+     -
+   * - Standard cells and area
+     - 7,598, 135,641 um2
+     -
+
+The worst setup path ends at the ``axi_dt_addr`` output and the worst hold
+path at a flop of the write queue. The hold repair after clock tree synthesis
+added 1,561 buffers (23 % of the area), mostly on the data inputs of the
+read, write and error queues, which take the TCM data and the AXI write data
+straight into flops. The recovery and removal figures are from a separate
+timing run on the final design with the extracted parasitics, because the
+flow's reports do not list them apart.
+
+``ldsp_apb`` was started first and stopped in global routing. Its register
+write enables (``apb_scr_ctrl_we`` and the others) are decoded from
+``paddr`` in the same cycle, so an input-to-output path of a core port
+(6.0 ns) and an ordinary output (5.0 ns) can never meet its budget. The
+setup repair of global routing was still at work on these paths after
+18 minutes when the run was stopped.
 
 Area per unit
 -------------
