@@ -6,8 +6,7 @@ The core is laid out with the stock OpenROAD flow scripts for IHP SG13G2 at one
 and every other bit of state is a flop. The core is too large for one routed
 run on this machine, so it is laid out unit by unit, each unit against the
 same port budgets, and the paths between units are timed on the whole core
-after global placement. These notes hold the port budgets, the unit timing
-and layout figures, the area of each unit and the timing of the whole core.
+after global placement.
 
 Port budgets
 ------------
@@ -269,7 +268,7 @@ cells.
    * - Floorplan of a TCM
      - 2400 x 2400 um die for the data TCM (32 macros), 1800 x 1800 um for
        the program TCM (6 macros), 20 um macro halo, macro power grid of
-       ``syn/ldsp_pdn.tcl``
+       ``syn/ldsp_pdn.tcl`` without a halo
    * - Smallest units
      - ``ldsp_sync``, ``ldsp_repair`` and ``ldsp_inject`` get a 160 x 160 um
        die, because the power ring needs a core of 100 um
@@ -345,6 +344,16 @@ write enables (``apb_scr_ctrl_we`` and the others) are decoded from
 (6.0 ns) and an ordinary output (5.0 ns) can never meet its budget. The
 setup repair of global routing was still at work on these paths after
 18 minutes when the run was stopped.
+
+The power grid of a TCM run and of the whole core is ``syn/ldsp_pdn.tcl``.
+The first whole-core run reported 135 missing Metal1-to-TopMetal1 vias. A new
+whole-core floorplan (``make pnr UNIT=ldsp_core PNR_TARGET=floorplan`` with
+the netlist of ``make synth``) reported 90, all on two VSS stripes that run
+2 um beside the sides of one data TCM check macro. The 2 um halo of the macro
+grid ended the Metal1 rails under those stripes, and the via stack did not
+fit on the part of the stripe that was left. The macro grid now has no halo.
+With it, the power grid of the same floorplan has every via (no
+``PDN-0110`` warning).
 
 Area per unit
 -------------
@@ -683,10 +692,22 @@ with their instance paths as they land.
      - 8
      - 24
 
-The check needs the PDK, so it runs outside CI, while the generic-netlist
-check of ``dv/unit/tmr`` stays in CI.
+On the netlist of ``make synth`` of this revision both steps pass, with
+84 distinct flops for the three registers of the table, and the run takes
+2 minutes. A table with one name that is not in the netlist and one wrong
+width fails and lists both rows. The check needs the PDK, so it runs outside
+CI, while the generic-netlist check of ``dv/unit/tmr`` stays in CI.
 
 Not done yet
 ------------
 
-NOT_DONE
+- Of the twenty unit runs of ``make pnr``, only ``ldsp_axi`` has been run to
+  the end. The TCM runs have been taken to the power grid only
+  (``ldsp_ptcm``), and their floorplans are not proven by a routed run.
+- ``ldsp_apb`` cannot meet the unit budgets until its write enables leave
+  from flops.
+- The whole core has not been placed again since round 1, so the paths
+  between units have no figures on this revision.
+- The unit figures of this revision fail in every module timed. The
+  control-path changes that should remove those paths are not in this
+  revision.

@@ -23,22 +23,28 @@ if {[llength $rows] == 0} {
 }
 
 # THREE FLOPS PER BIT AND A VOTER
-# Brackets of generate blocks are escaped, because select reads them as a pattern.
+# Selections are counted rather than asserted, so every row is reported before
+# the check fails. Brackets of generate blocks are escaped, because select
+# reads them as a pattern.
+proc count {args} {
+  return [lindex [tee -q -s result.string select -count {*}$args] 0]
+}
+
 set missing {}
 foreach row $rows {
   lassign $row instance width
   set name [string map {[ \\[ ] \\]} $instance]
-  set checks {}
-  foreach copy {copy0_q copy1_q copy2_q} {
-    lappend checks "-assert-count $width w:$name.$copy %ci1:+\\\[Q\\\] $flops %i"
-    lappend checks "-assert-min $width w:$name.$copy %co1 $flops %d c:* %i"
-  }
-  lappend checks "-assert-count [expr {3 * $width}] w:$name.copy* %ci1:+\\\[Q\\\] $flops %i"
   set good 1
-  foreach check $checks {
-    if {[catch {select {*}$check}]} {
+  foreach copy {copy0_q copy1_q copy2_q} {
+    if {[count w:$name.$copy %ci1:+\[Q\] {*}$flops %i] != $width} {
       set good 0
     }
+    if {[count w:$name.$copy %co1 {*}$flops %d c:* %i] < $width} {
+      set good 0
+    }
+  }
+  if {[count w:$name.copy* %ci1:+\[Q\] {*}$flops %i] != 3 * $width} {
+    set good 0
   }
   if {$good} {
     yosys log "voted $instance $width"
