@@ -25,7 +25,11 @@ module ldsp_issue_sva (
     input logic [ 191:0] iss_sop_e1,
     input logic [1279:0] iss_vop_e1,
     input logic [  31:0] sbusy_q,
-    input logic [  15:0] vbusy_q
+    input logic [  15:0] vbusy_q,
+    input logic          par_bad_e1,
+    input logic          par_bad_e2,
+    input logic          par_bad_e3,
+    input logic          par_bad_c
 );
 
   // NO ISSUE WITHOUT SOURCES
@@ -100,8 +104,12 @@ module ldsp_issue_sva (
     return va && vb && (ta == tb);
   endfunction
 
+  // An upset tag shows as a stage parity error, and that bundle is refetched
+  // before it commits, so the tag checks skip the cycles in which one is in flight.
+  wire par_bad = par_bad_e1 || par_bad_e2 || par_bad_e3 || par_bad_c;
+
   a_tags_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) !(clash(
+  assert property (@(posedge clk) disable iff (!rst_n || par_bad) !(clash(
       iss_v_e1, iss_tag_e1, iss_v_e2, iss_tag_e2
   ) || clash(
       iss_v_e1, iss_tag_e1, iss_v_e3, iss_tag_e3
@@ -116,7 +124,7 @@ module ldsp_issue_sva (
   )));
 
   a_new_tag_free :
-  assert property (@(posedge clk) disable iff (!rst_n) iss_issue_r |-> !(clash(
+  assert property (@(posedge clk) disable iff (!rst_n || par_bad) iss_issue_r |-> !(clash(
       1'b1, iss_tag_r, iss_v_e1, iss_tag_e1
   ) || clash(
       1'b1, iss_tag_r, iss_v_e2, iss_tag_e2
@@ -154,7 +162,11 @@ bind ldsp_issue ldsp_issue_sva u_issue_sva (
     .iss_sop_e1     (iss_sop_e1),
     .iss_vop_e1     (iss_vop_e1),
     .sbusy_q        (u_scoreboard.sbusy_q),
-    .vbusy_q        (u_scoreboard.vbusy_q)
+    .vbusy_q        (u_scoreboard.vbusy_q),
+    .par_bad_e1     ((^ctl_e1) ^ v_e1 ^ iss_e1_par_q),
+    .par_bad_e2     ((^ctl_e2) ^ v_e2 ^ iss_e2_par_q),
+    .par_bad_e3     ((^ctl_e3) ^ v_e3 ^ iss_e3_par_q),
+    .par_bad_c      ((^ctl_c) ^ v_c ^ iss_c_par_q)
 );
 
 // Bound checks for the D to R buffer: every bundle that D sends reaches R once, in order.
