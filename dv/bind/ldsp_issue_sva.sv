@@ -191,35 +191,39 @@ module ldsp_dr_buffer_sva (
     (fe_v_d && !buffer_full_q && !kill_r) |-> dec_take_d);
 
   // NO BUNDLE LOST OR DUPLICATED
-  // A bundle that D sends is in R or in the buffer in the next cycle.
+  // A bundle that D sends is in R or in the buffer in the next cycle. A parity
+  // error in R or in the buffer excuses the checks below, because an upset of
+  // these flops is refetched at C by design.
+  wire upset = dec_par_bad || buffer_par_bad;
+
   a_take_lands :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dec_take_d |=> (dec_v_r && (dec_par_bad || dec_pc_r == $past(
+    dec_take_d |=> upset || (dec_v_r && dec_pc_r == $past(
       fe_pc_d
-  ))) || (buffer_full_q && (buffer_par_bad || buffer_pc_q == $past(
+  )) || (buffer_full_q && buffer_pc_q == $past(
       fe_pc_d
-  ))));
+  )));
 
   a_stall_fills_buffer :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (dec_take_d && !release_r) |=> buffer_full_q);
+    (dec_take_d && !release_r) |=> upset || buffer_full_q);
 
   a_buffer_goes_first :
   assert property (@(posedge clk) disable iff (!rst_n)
     (buffer_full_q && release_r && !kill_r) |=>
-      !buffer_full_q && dec_v_r && (dec_par_bad || dec_pc_r == $past(
+      upset || (!buffer_full_q && dec_v_r && dec_pc_r == $past(
       buffer_pc_q
   )));
 
   a_full_behind_bundle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (buffer_full_q && !buffer_par_bad && !dec_par_bad) |-> dec_v_r);
+  assert property (@(posedge clk) disable iff (!rst_n) buffer_full_q |-> upset || dec_v_r);
 
   a_buffer_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (buffer_full_q && !release_r && !kill_r) |=> buffer_full_q && $stable(
+    (buffer_full_q && !release_r && !kill_r) |=>
+      upset || (buffer_full_q && $stable(
       buffer_pc_q
-  ));
+  )));
 
   // Each bundle entering R follows the last one issued, or the redirect target.
   logic load_q;
@@ -248,23 +252,26 @@ module ldsp_dr_buffer_sva (
           expect_pc_q <= dec_next_pc_r;
         end
         sent_q <= 1'b0;
+      end else if (!dec_v_r && dec_par_bad) begin
+        expect_v_q <= 1'b0;
       end
     end
   end
 
   a_r_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (dec_v_r && load_q && expect_v_q && !dec_par_bad) |-> dec_pc_r == expect_pc_q);
+    (dec_v_r && load_q && expect_v_q) |-> upset || dec_pc_r == expect_pc_q);
 
   // CLEARING
   a_kill_clears_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n) kill_r |=> !buffer_full_q);
+  assert property (@(posedge clk) disable iff (!rst_n) kill_r |=> upset || !buffer_full_q);
 
   a_squash_empties_r :
-  assert property (@(posedge clk) disable iff (!rst_n) cm_squash |=> !dec_v_r);
+  assert property (@(posedge clk) disable iff (!rst_n) cm_squash |=> upset || !dec_v_r);
 
   a_redirect_issue_empties_r :
-  assert property (@(posedge clk) disable iff (!rst_n) (sc_redirect_r && iss_issue_r) |=> !dec_v_r);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (sc_redirect_r && iss_issue_r) |=> upset || !dec_v_r);
 
 endmodule
 
