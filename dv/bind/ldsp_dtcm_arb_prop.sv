@@ -15,9 +15,9 @@ module ldsp_dtcm_arb_prop (
     input logic [  7:0] axi_dt_wstrb,
     input logic [ 15:0] dma_mask,
     input logic         dt_dma_gnt,
-    input logic [ 15:0] fix_owned,   // repair operations granted this cycle
-    input logic [ 15:0] ij_owned,    // injection granted this cycle
-    input logic [ 15:0] scr_owned,   // scrubber read granted this cycle
+    input logic [ 15:0] fix_owned,        // repair operations granted this cycle
+    input logic [ 15:0] ij_owned,         // injection granted this cycle
+    input logic [ 15:0] scr_owned,        // scrubber read granted this cycle
     input logic [ 15:0] rmw_hold,
     input logic [ 15:0] rmw_write,
     input logic [ 15:0] bank_en,
@@ -27,15 +27,15 @@ module ldsp_dtcm_arb_prop (
 
   localparam int WaitLimit = 16;
 
-  wire [15:0] core_owned = dt_core_gnt_e1 ? ls_core_bank_e1 : 16'd0;
-  wire [15:0] drn_owned = dt_drn_gnt ? ls_drn_bank : 16'd0;
-  wire [15:0] dma_owned = dt_dma_gnt ? dma_mask : 16'd0;
-  wire [15:0] side_owned = fix_owned | ij_owned | scr_owned;
-  wire [15:0] any_owned = core_owned | drn_owned | dma_owned | side_owned;
+  wire  [15:0] core_owned = dt_core_gnt_e1 ? ls_core_bank_e1 : 16'd0;
+  wire  [15:0] drn_owned = dt_drn_gnt ? ls_drn_bank : 16'd0;
+  wire  [15:0] dma_owned = dt_dma_gnt ? dma_mask : 16'd0;
+  wire  [15:0] side_owned = fix_owned | ij_owned | scr_owned;
+  wire  [15:0] any_owned = core_owned | drn_owned | dma_owned | side_owned;
 
   // A DMA write word with no strobes leaves its bank idle.
-  wire [15:0] dma_strobe_banks = {8{|axi_dt_wstrb[7:4], |axi_dt_wstrb[3:0]}};
-  wire [15:0] dma_active = dma_owned & (axi_dt_we ? dma_strobe_banks : 16'hffff);
+  wire  [15:0] dma_strobe_banks = {8{|axi_dt_wstrb[7:4], |axi_dt_wstrb[3:0]}};
+  wire  [15:0] dma_active = dma_owned & (axi_dt_we ? dma_strobe_banks : 16'hffff);
 
   // Banks reading for the core and for the drain at the row each asked for
   logic [15:0] core_row_ok;
@@ -97,26 +97,26 @@ module ldsp_dtcm_arb_prop (
 endmodule
 
 bind ldsp_dtcm ldsp_dtcm_arb_prop u_dtcm_arb_prop (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .ls_core_req_e1 (ls_core_req_e1),
+    .clk(clk),
+    .rst_n(rst_n),
+    .ls_core_req_e1(ls_core_req_e1),
     .ls_core_bank_e1(ls_core_bank_e1),
-    .ls_core_row_e1 (ls_core_row_e1),
-    .dt_core_gnt_e1 (dt_core_gnt_e1),
-    .ls_drn_req     (ls_drn_req),
-    .ls_drn_bank    (ls_drn_bank),
-    .ls_drn_row     (ls_drn_row),
-    .dt_drn_gnt     (dt_drn_gnt),
-    .axi_dt_req     (axi_dt_req),
-    .axi_dt_we      (axi_dt_we),
-    .axi_dt_wstrb   (axi_dt_wstrb),
-    .dma_mask       (dma_mask),
-    .dt_dma_gnt     (dt_dma_gnt),
-    .fix_owned      (rep_here | dfix_win | sfix_win),
-    .ij_owned       (dt_ij_gnt ? ij_mask : 16'd0),
-    .scr_owned      (dt_scr_gnt ? scr_mask : 16'd0),
-    .rmw_hold       (rmw_hold),
-    .rmw_write      ({
+    .ls_core_row_e1(ls_core_row_e1),
+    .dt_core_gnt_e1(dt_core_gnt_e1),
+    .ls_drn_req(ls_drn_req),
+    .ls_drn_bank(ls_drn_bank),
+    .ls_drn_row(ls_drn_row),
+    .dt_drn_gnt(dt_drn_gnt),
+    .axi_dt_req(axi_dt_req),
+    .axi_dt_we(axi_dt_we),
+    .axi_dt_wstrb(axi_dt_wstrb),
+    .dma_mask(dma_mask),
+    .dt_dma_gnt(dt_dma_gnt),
+    .fix_owned(rep_here | dfix_now | sfix_now),
+    .ij_owned(dt_ij_gnt ? ij_mask : 16'd0),
+    .scr_owned(dt_scr_gnt ? scr_mask : 16'd0),
+    .rmw_hold(rmw_hold),
+    .rmw_write({
       g_bank[15].u_bank.rmw_write,
       g_bank[14].u_bank.rmw_write,
       g_bank[13].u_bank.rmw_write,
@@ -134,7 +134,7 @@ bind ldsp_dtcm ldsp_dtcm_arb_prop u_dtcm_arb_prop (
       g_bank[1].u_bank.rmw_write,
       g_bank[0].u_bank.rmw_write
     }),
-    .bank_en        ({
+    .bank_en({
       g_bank[15].u_bank.sram_en,
       g_bank[14].u_bank.sram_en,
       g_bank[13].u_bank.sram_en,
@@ -152,7 +152,7 @@ bind ldsp_dtcm ldsp_dtcm_arb_prop u_dtcm_arb_prop (
       g_bank[1].u_bank.sram_en,
       g_bank[0].u_bank.sram_en
     }),
-    .bank_we        ({
+    .bank_we({
       g_bank[15].u_bank.sram_we,
       g_bank[14].u_bank.sram_we,
       g_bank[13].u_bank.sram_we,
@@ -170,7 +170,7 @@ bind ldsp_dtcm ldsp_dtcm_arb_prop u_dtcm_arb_prop (
       g_bank[1].u_bank.sram_we,
       g_bank[0].u_bank.sram_we
     }),
-    .bank_row       ({
+    .bank_row({
       g_bank[15].u_bank.sram_row,
       g_bank[14].u_bank.sram_row,
       g_bank[13].u_bank.sram_row,

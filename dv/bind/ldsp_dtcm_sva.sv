@@ -1,10 +1,18 @@
-// Bound checks for the data TCM arbiter, its read-modify-write holds and the repair slots.
+// Bound checks for the data TCM arbiter, its grant registers, the read-modify-write holds and the repair slots.
 module ldsp_dtcm_sva (
     input logic        clk,
     input logic        rst_n,
+    input logic        ls_core_req_r,
+    input logic [15:0] ls_core_bank_r,
+    input logic        core_win,
     input logic        ls_core_req_e1,
     input logic [15:0] ls_core_bank_e1,
     input logic        dt_core_gnt_e1,
+    input logic        ls_drn_next_req,
+    input logic [15:0] ls_drn_next_bank,
+    input logic [15:0] ls_drn_next_part,
+    input logic        drn_win,
+    input logic        drn_win_any,
     input logic        ls_drn_req,
     input logic [15:0] ls_drn_bank,
     input logic        dt_drn_gnt,
@@ -15,17 +23,19 @@ module ldsp_dtcm_sva (
     input logic        dma_read_blocked,
     input logic        dt_dma_gnt,
     input logic        dt_dma_rsp,
-    input logic        dma_lost_q,
     input logic        dma_retry,
     input logic        dma_aged,
     input logic        dma_win,
-    input logic        drn_win,
+    input logic        dma_win_any,
     input logic [15:0] dma_part_mask,
-    input logic [15:0] ls_drn_part,
     input logic [15:0] rep_here,
+    input logic [15:0] rep_claim,
+    input logic [15:0] dfix_gnt_q,
+    input logic [15:0] sfix_gnt_q,
     input logic [15:0] dfix_win,
     input logic [15:0] sfix_win,
     input logic        dt_ij_gnt,
+    input logic        ij_win,
     input logic [15:0] ij_mask,
     input logic        dt_scr_gnt,
     input logic [15:0] scr_mask,
@@ -36,17 +46,25 @@ module ldsp_dtcm_sva (
     input logic [15:0] sfix_v,
     input logic [15:0] sfix_set,
     input logic [15:0] rmw_hold,
+    input logic [15:0] rmw_hold_next,
     input logic [15:0] rmw_write,
     input logic [15:0] bank_en
 );
 
+  // BANKS OWNED IN THIS CYCLE
   wire [15:0] core_owned = dt_core_gnt_e1 ? ls_core_bank_e1 : 16'd0;
   wire [15:0] drn_owned = dt_drn_gnt ? ls_drn_bank : 16'd0;
   wire [15:0] dma_owned = dt_dma_gnt ? dma_mask : 16'd0;
   wire [15:0] ij_owned = dt_ij_gnt ? ij_mask : 16'd0;
   wire [15:0] scr_owned = dt_scr_gnt ? scr_mask : 16'd0;
-  wire [15:0] fix_owned = rep_here | dfix_win | sfix_win;
+  wire [15:0] fix_owned = rep_here | dfix_gnt_q | sfix_gnt_q;
   wire [15:0] any_owned = core_owned | drn_owned | dma_owned | ij_owned | scr_owned | fix_owned;
+
+  // BANKS CLAIMED FOR THE NEXT CYCLE
+  wire [15:0] core_claim = core_win ? ls_core_bank_r : 16'd0;
+  wire [15:0] drn_claim = drn_win_any ? ls_drn_next_bank : 16'd0;
+  wire [15:0] ij_claim = ij_win ? ij_mask : 16'd0;
+  wire [15:0] fix_claim = rep_claim | dfix_win | sfix_win;
 
   // A DMA write word with no strobes leaves its bank idle.
   wire [15:0] dma_strobe_banks = {8{|axi_dt_wstrb[7:4], |axi_dt_wstrb[3:0]}};
@@ -68,8 +86,8 @@ module ldsp_dtcm_sva (
   assign owners[3] = ij_owned;
   assign owners[4] = scr_owned;
   assign owners[5] = rep_here;
-  assign owners[6] = dfix_win;
-  assign owners[7] = sfix_win;
+  assign owners[6] = dfix_gnt_q;
+  assign owners[7] = sfix_gnt_q;
 
   // ONE OWNER PER BANK
   a_one_grant_per_bank :
@@ -80,6 +98,25 @@ module ldsp_dtcm_sva (
 
   a_hold_writes_last :
   assert property (@(posedge clk) disable iff (!rst_n) (rmw_write & ~rmw_hold) == 16'd0);
+
+  a_hold_known_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) rmw_hold == $past(rmw_hold_next));
+
+  // GRANT REGISTERS
+  // Every grant in this cycle was decided in the cycle before.
+  a_core_grant_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) dt_core_gnt_e1 |-> $past(
+      core_win
+  ) && ls_core_bank_e1 == $past(
+      ls_core_bank_r
+  ));
+
+  a_drain_grant_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) dt_drn_gnt |-> $past(
+      drn_win_any
+  ) && ls_drn_bank == $past(
+      ls_drn_next_bank
+  ));
 
   // WHOLE OR NOTHING
   // Every bank works for exactly the granted requesters and the held writes.
@@ -95,30 +132,44 @@ module ldsp_dtcm_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
     dt_drn_gnt |-> (ls_drn_bank & (bank_en & ~drn_owned)) == 16'd0);
 
+  // DECISION FOR THE NEXT CYCLE
   wire [15:0] dma_reserved = dma_retry || dma_aged ? dma_mask : 16'd0;
-  wire [15:0] core_waiting = ls_core_req_e1 && !dt_core_gnt_e1 ? ls_core_bank_e1 : 16'd0;
+  wire [15:0] core_waiting = ls_core_req_r && !core_win ? ls_core_bank_r : 16'd0;
+
+  a_claims_disjoint :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((core_claim & drn_claim) | ((core_claim | drn_claim) & (fix_claim | ij_claim)) |
+     ((dma_win_any ? dma_mask : 16'd0) & (core_claim | drn_claim | fix_claim | ij_claim)) |
+     ((core_claim | drn_claim | fix_claim | ij_claim) & rmw_hold_next)) == 16'd0);
 
   a_core_denial_justified :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ls_core_req_e1 && !dt_core_gnt_e1 |->
-      (ls_core_bank_e1 & (rmw_hold | fix_owned | ij_owned | drn_owned | dma_reserved)) != 16'd0);
+    ls_core_req_r && !core_win |->
+      (ls_core_bank_r & (rmw_hold_next | fix_claim | ij_claim | drn_claim | dma_reserved)) != 16'd0);
 
   a_drain_denial_justified :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ls_drn_req && !dt_drn_gnt |->
-      ((ls_drn_bank & (rmw_hold | fix_owned | ij_owned | core_owned | dma_owned | dma_reserved)) |
-       (ls_drn_part & core_waiting)) != 16'd0);
+    ls_drn_next_req && !drn_win_any |->
+      ((ls_drn_next_bank & (rmw_hold_next | fix_claim | ij_claim | core_claim |
+                            (dma_win_any ? dma_mask : 16'd0) | dma_reserved)) |
+       (ls_drn_next_part & core_waiting)) != 16'd0);
 
   // A waiting core access sees no new read-modify-write from below it on its banks.
   a_core_wait_blocks_rmw :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (core_waiting & ((dma_win ? dma_part_mask : 16'd0) | (drn_win ? ls_drn_part : 16'd0))) == 16'd0);
+    (core_waiting & ((dma_win ? dma_part_mask : 16'd0) | (drn_win ? ls_drn_next_part : 16'd0))) ==
+      16'd0);
 
   // REPAIR SLOTS
   // A finding never lands on a slot that holds another word.
   a_dma_slot_not_overwritten :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (dfix_set & dfix_v & ~dfix_win & ~dfix_same_row) == 16'd0);
+    (dfix_set & dfix_v & ~dfix_gnt_q & ~dfix_same_row) == 16'd0);
+
+  // A slot waits at most a hold and a repair for its bank.
+  a_dma_slot_served :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (dfix_v != 16'd0) |-> ##[0:8] (dfix_gnt_q != 16'd0));
 
   a_scrub_slot_not_overwritten :
   assert property (@(posedge clk) disable iff (!rst_n) (sfix_set & sfix_v) == 16'd0);
@@ -132,21 +183,25 @@ module ldsp_dtcm_sva (
   // DMA WAIT BOUND
   a_dma_retry_wins :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dma_retry && !dma_read_blocked && (dma_mask & (rmw_hold | fix_owned | ij_owned)) == 16'd0
-      |-> dt_dma_gnt);
+    dma_retry && !dma_read_blocked && (dma_mask & (rmw_hold_next | fix_claim | ij_claim)) == 16'd0
+      |-> dma_win_any);
 
   a_dma_aged_wins :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dma_aged && (dma_mask & (rmw_hold | rep_here)) == 16'd0 |-> dt_dma_gnt);
+    dma_aged && (dma_mask & (rmw_hold_next | rep_claim)) == 16'd0 |-> dma_win_any);
 
   // A waiting retry keeps its banks, so no lower requester can start an RMW there.
   a_dma_retry_reserves :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dma_retry || dma_aged |-> ((core_owned | drn_owned | scr_owned) & dma_mask) == 16'd0);
+    dma_retry || dma_aged |-> ((core_claim | drn_claim) & dma_mask) == 16'd0);
+
+  a_scrub_leaves_dma_banks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dt_scr_gnt && axi_dt_req |-> (scr_mask & dma_mask) == 16'd0);
 
   a_dma_aged_reserves :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dma_aged |-> ((dfix_win | sfix_win | ij_owned) & dma_mask) == 16'd0);
+    dma_aged |-> ((dfix_win | sfix_win | ij_claim) & dma_mask) == 16'd0);
 
   int dma_wait;
 
@@ -195,7 +250,9 @@ module ldsp_dbank_sva (
 
   a_repair_write_after_its_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-    captured_v && captured_repair && sram_we |-> $past(op_repair_i, 2));
+    captured_v && captured_repair && sram_we |-> $past(
+      op_repair_i, 2
+  ));
 
   a_inject_writes_flipped_raw :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -223,9 +280,17 @@ bind ldsp_dbank ldsp_dbank_sva u_dbank_sva (
 bind ldsp_dtcm ldsp_dtcm_sva u_dtcm_sva (
     .clk(clk),
     .rst_n(rst_n),
+    .ls_core_req_r(ls_core_req_r),
+    .ls_core_bank_r(ls_core_bank_r),
+    .core_win(core_win),
     .ls_core_req_e1(ls_core_req_e1),
     .ls_core_bank_e1(ls_core_bank_e1),
     .dt_core_gnt_e1(dt_core_gnt_e1),
+    .ls_drn_next_req(ls_drn_next_req),
+    .ls_drn_next_bank(ls_drn_next_bank),
+    .ls_drn_next_part(ls_drn_next_part),
+    .drn_win(drn_win),
+    .drn_win_any(drn_win_any),
     .ls_drn_req(ls_drn_req),
     .ls_drn_bank(ls_drn_bank),
     .dt_drn_gnt(dt_drn_gnt),
@@ -236,27 +301,30 @@ bind ldsp_dtcm ldsp_dtcm_sva u_dtcm_sva (
     .dma_read_blocked(dma_read_blocked),
     .dt_dma_gnt(dt_dma_gnt),
     .dt_dma_rsp(dt_dma_rsp),
-    .dma_lost_q(dma_lost_q),
     .dma_retry(dma_retry),
     .dma_aged(dma_aged),
     .dma_win(dma_win),
-    .drn_win(drn_win),
+    .dma_win_any(dma_win_any),
     .dma_part_mask(dma_part_mask),
-    .ls_drn_part(ls_drn_part),
     .rep_here(rep_here),
+    .rep_claim(rep_claim),
+    .dfix_gnt_q(dfix_now),
+    .sfix_gnt_q(sfix_now),
     .dfix_win(dfix_win),
     .sfix_win(sfix_win),
     .dt_ij_gnt(dt_ij_gnt),
+    .ij_win(ij_win),
     .ij_mask(ij_mask),
     .dt_scr_gnt(dt_scr_gnt),
     .scr_mask(scr_mask),
     .dt_scr_rsp(dt_scr_rsp),
     .dfix_v(dfix_v),
     .dfix_set(dfix_set),
-    .dfix_same_row(dfix_covered),
+    .dfix_same_row(dfix_same_row),
     .sfix_v(sfix_v),
     .sfix_set(sfix_set),
     .rmw_hold(rmw_hold),
+    .rmw_hold_next(rmw_hold_next),
     .rmw_write({
       g_bank[15].u_bank.rmw_write,
       g_bank[14].u_bank.rmw_write,

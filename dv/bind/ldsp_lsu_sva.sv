@@ -4,11 +4,17 @@ module ldsp_lsu_sva (
     input logic        rst_n,
     input logic        cm_squash,
     input logic        ls_hold_e1,
+    input logic [ 4:0] ls_hold_copies,    // issue, scalar, vmac, valu, errctl
+    input logic        hold_next,
+    input logic        next_blocked,
+    input logic        ls_core_req_r,
+    input logic        ls_v_e1,
+    input logic        ls_alloc_e1,
+    input logic        ls_read_e1,
+    input logic [ 7:0] ls_overlap_e1,
     input logic        ls_core_req_e1,
     input logic [15:0] ls_core_bank_e1,
     input logic        dt_core_gnt_e1,
-    input logic        overlap_block_e1,
-    input logic        full_block_e1,
     input logic        alloc_e1,
     input logic        ls_st_commit,
     input logic        ls_drn_req,
@@ -102,48 +108,72 @@ module ldsp_lsu_sva (
   a_drop_writes_nothing :
   assert property (@(posedge clk) disable iff (!rst_n) stbuf_drop |-> !ls_drn_req);
 
-  // E1 REQUESTS
-  a_no_request_while_blocked :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (overlap_block_e1 || full_block_e1) |-> !ls_core_req_e1);
+  // E1 HOLD AND REQUESTS
+  // The hold is the registered outcome of the decision made in the cycle before.
+  a_hold_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) ls_hold_e1 == $past(hold_next));
 
-  a_hold_has_reason :
+  a_hold_copies_agree :
+  assert property (@(posedge clk) disable iff (!rst_n) ls_hold_copies == {5{ls_hold_e1}});
+
+  a_no_request_while_blocked :
+  assert property (@(posedge clk) disable iff (!rst_n) next_blocked |-> !ls_core_req_r);
+
+  a_hold_has_access :
+  assert property (@(posedge clk) disable iff (!rst_n) ls_hold_e1 |-> ls_v_e1);
+
+  a_access_leaves_granted :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ls_hold_e1 |-> overlap_block_e1 || full_block_e1 || (ls_core_req_e1 && !dt_core_gnt_e1));
+    ls_v_e1 && ls_read_e1 && !ls_hold_e1 |-> ls_core_req_e1 && dt_core_gnt_e1);
+
+  // A load behind a store to the same word holds until the entry has drained.
+  a_read_sees_no_older_store :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dt_core_gnt_e1 |-> (ls_overlap_e1 & stbuf_valid) == 8'd0);
+
+  a_store_finds_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ls_v_e1 && ls_alloc_e1 && !ls_hold_e1 |-> !stbuf_full);
 
   a_bank_set_latched :
-  assert property (@(posedge clk) disable iff (!rst_n || cm_squash)
-    ls_core_req_e1 && !dt_core_gnt_e1 |=> ls_core_req_e1 && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || cm_squash) ls_hold_e1 |=> $stable(
       ls_core_bank_e1
   ));
 
 endmodule
 
 bind ldsp_lsu ldsp_lsu_sva u_lsu_sva (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .cm_squash       (cm_squash),
-    .ls_hold_e1      (ls_hold_e1),
-    .ls_core_req_e1  (ls_core_req_e1),
-    .ls_core_bank_e1 (ls_core_bank_e1),
-    .dt_core_gnt_e1  (dt_core_gnt_e1),
-    .overlap_block_e1(overlap_block_e1),
-    .full_block_e1   (full_block_e1),
-    .alloc_e1        (alloc_e1),
-    .ls_st_commit    (ls_st_commit),
-    .ls_drn_req      (ls_drn_req),
-    .ls_drn_bank     (ls_drn_bank),
-    .dt_drn_gnt      (dt_drn_gnt),
-    .stbuf_full      (stbuf_full),
-    .stbuf_drained   (u_stbuf.drained),
+    .clk(clk),
+    .rst_n(rst_n),
+    .cm_squash(cm_squash),
+    .ls_hold_e1(ls_hold_e1),
+    .ls_hold_copies({
+      ls_hold_e1_issue, ls_hold_e1_scalar, ls_hold_e1_vmac, ls_hold_e1_valu, ls_hold_e1_errctl
+    }),
+    .hold_next(hold_next),
+    .next_blocked(next_blocked),
+    .ls_core_req_r(ls_core_req_r),
+    .ls_v_e1(ls_v_e1),
+    .ls_alloc_e1(ls_alloc_e1_q),
+    .ls_overlap_e1(ls_overlap_e1),
+    .ls_core_req_e1(ls_core_req_e1),
+    .ls_core_bank_e1(ls_core_bank_e1),
+    .dt_core_gnt_e1(dt_core_gnt_e1),
+    .alloc_e1(alloc_e1),
+    .ls_st_commit(ls_st_commit),
+    .ls_drn_req(ls_drn_req),
+    .ls_drn_bank(ls_drn_bank),
+    .dt_drn_gnt(dt_drn_gnt),
+    .stbuf_full(u_stbuf.full_o),
+    .stbuf_drained(u_stbuf.drained),
     .stbuf_head_ready(u_stbuf.head_ready),
-    .stbuf_tail      (u_stbuf.tail_ptr),
-    .stbuf_commit    (u_stbuf.commit_ptr),
-    .stbuf_head      (u_stbuf.head_ptr),
-    .stbuf_valid     (u_stbuf.valid),
-    .stbuf_committed (u_stbuf.committed),
-    .stbuf_drop      (u_stbuf.drop),
-    .ls_sb_err_ev    (ls_sb_err_ev),
-    .ls_sb_err_ue    (ls_sb_err_ue),
-    .ls_sb_err_idx   (ls_sb_err_idx)
+    .stbuf_tail(u_stbuf.tail_ptr),
+    .stbuf_commit(u_stbuf.commit_ptr),
+    .stbuf_head(u_stbuf.head_ptr),
+    .stbuf_valid(u_stbuf.valid),
+    .stbuf_committed(u_stbuf.committed),
+    .stbuf_drop(u_stbuf.drop),
+    .ls_sb_err_ev(ls_sb_err_ev),
+    .ls_sb_err_ue(ls_sb_err_ue),
+    .ls_sb_err_idx(ls_sb_err_idx)
 );

@@ -33,7 +33,7 @@ always @(posedge clk) begin
     logic [15:0] dma;
     logic [15:0] scrub;
     logic [15:0] repair;
-    drain = u_core.u_dtcm.ls_drn_req ? u_core.u_dtcm.ls_drn_bank : 16'h0;
+    drain = u_core.u_dtcm.ls_drn_next_req ? u_core.u_dtcm.ls_drn_next_bank : 16'h0;
     dma = (u_core.u_dtcm.axi_dt_req && u_core.u_dtcm.axi_dt_we) ? u_core.u_dtcm.dma_mask : 16'h0;
     scrub = u_core.u_dtcm.scr_dt_req ? u_core.u_dtcm.scr_mask : 16'h0;
     repair = u_core.u_dtcm.rp_dt_req ? u_core.u_dtcm.rep_mask : 16'h0;

@@ -353,7 +353,8 @@ task automatic e1time_flip(int what);
     @(posedge clk);
     #1;
     waited++;
-  end while (!(u_core.u_lsu.ls_v_e1 && u_core.u_lsu.overlap_block_e1) && waited < 400);
+  end while (!(u_core.u_lsu.ls_hold_e1 &&
+                (u_core.u_lsu.ls_overlap_e1 & u_core.u_lsu.u_stbuf.valid) != 8'd0) && waited < 400);
   if (waited >= 400) begin
     fail($sformatf("no held access for flip %0d", what));
     return;

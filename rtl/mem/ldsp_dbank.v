@@ -18,6 +18,7 @@ module ldsp_dbank (
     // RESULTS
     output [38:0] rdata_o,
     output        hold_o,
+    output        hold_next_o,
     output        done_v_o,
     output        done_dma_o,
     output [ 9:0] done_row_o,
@@ -227,6 +228,8 @@ module ldsp_dbank (
   assign rdata_o = sram_rdata;
   assign hold_o = issued_rmw || issued_repair || issued_inject ||
                   captured_rmw || captured_repair || captured_inject;
+  assign hold_next_o = op_rmw_i || op_repair_i || op_inject_i ||
+                       issued_rmw || issued_repair || issued_inject;
   assign done_v_o = captured_v;
   assign done_dma_o = captured_dma;
   assign done_row_o = captured_row;

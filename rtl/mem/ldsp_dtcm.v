@@ -4,6 +4,9 @@ module ldsp_dtcm (
     input rst_n,
 
     // CORE ACCESS
+    input          ls_core_req_r,    // access in E1 next cycle reads these banks
+    input  [ 15:0] ls_core_bank_r,
+    output         dt_core_win_r,    // and is granted them
     input          ls_core_req_e1,
     input  [ 15:0] ls_core_bank_e1,
     input  [159:0] ls_core_row_e1,
@@ -11,6 +14,9 @@ module ldsp_dtcm (
     output [623:0] dt_rdata_e2,
 
     // DRAIN
+    input          ls_drn_next_req,   // head entry of the next cycle
+    input  [ 15:0] ls_drn_next_bank,
+    input  [ 15:0] ls_drn_next_part,
     input          ls_drn_req,
     input          ls_drn_urgent,
     input  [ 15:0] ls_drn_bank,
@@ -81,6 +87,7 @@ module ldsp_dtcm (
 
   // BANK STATUS
   wire [BANKS-1:0] rmw_hold;
+  wire [BANKS-1:0] rmw_hold_next;
   wire [BANKS-1:0] done_v;
   wire [BANKS-1:0] done_dma;
   wire [BANKS-1:0] done_ce;
@@ -142,60 +149,139 @@ module ldsp_dtcm (
   wire scr_blocked = sfix_v[scr_dt_bank] || (scr_sent_v && scr_sent_bank == scr_dt_bank) ||
                      (scr_due_v && scr_due_bank == scr_dt_bank);
 
-  // ARBITRATION
+  // GRANT REGISTERS
+  // Grants are decided in the cycle before the access, from requests that are
+  // flops of their requester or known a cycle ahead. The core grant lives in
+  // the hold copies of the load-store unit.
+  reg drn_gnt_q;
+  reg [BANKS-1:0] drn_bank_q;
+  reg rep_gnt_q;
+  reg ij_gnt_q;
+  reg dma_gnt_q;
+  reg [BANKS-1:0] core_reserved_q;
+  reg [BANKS-1:0] dfix_gnt_q;
+  reg [BANKS-1:0] sfix_gnt_q;
+
+  // Partial DMA words
+  wire dma_part_low = axi_dt_we && axi_dt_wstrb[3:0] != 4'hf && axi_dt_wstrb[3:0] != 4'h0;
+  wire dma_part_high = axi_dt_we && axi_dt_wstrb[7:4] != 4'hf && axi_dt_wstrb[7:4] != 4'h0;
+  wire [BANKS-1:0] dma_part_mask = dma_mask & {(BANKS / 2) {dma_part_high, dma_part_low}};
+
+  // GRANTS IN THIS CYCLE
+  // The E1 read follows the voted hold in the load-store unit, so no single
+  // grant flop decides it. The other registered grants stand back from a bank
+  // that the E1 read or a held write uses, and the drain also from the side
+  // grants. Only an upset in a grant flop can bring them together.
+  wire [BANKS-1:0] core_now = ls_core_req_e1 ? ls_core_bank_e1 : {BANKS{1'b0}};
+  wire [BANKS-1:0] side_block = core_now | rmw_hold;
+  wire rep_ok = rep_gnt_q && rp_dt_req && !(|(rep_mask & side_block));
+  wire [BANKS-1:0] rep_here = rep_ok ? rep_mask : {BANKS{1'b0}};
+  wire [BANKS-1:0] dfix_now = dfix_gnt_q & ~side_block & ~rep_here;
+  wire [BANKS-1:0] sfix_now = sfix_gnt_q & ~side_block & ~rep_here & ~dfix_now;
+  wire ij_ok = ij_gnt_q && ij_dt_req && !(|(ij_mask & (side_block | rep_here | dfix_now | sfix_now)));
+  wire [BANKS-1:0] side_now = rep_here | dfix_now | sfix_now | (ij_ok ? ij_mask : {BANKS{1'b0}});
+
+  assign dt_rp_gnt = rep_ok;
+  assign dt_ij_gnt = ij_ok;
+  assign dt_drn_gnt = drn_gnt_q && ls_drn_req && ls_drn_bank == drn_bank_q &&
+                      !(|(ls_drn_bank & (side_block | side_now)));
+  assign dt_core_gnt_e1 = ls_core_req_e1;
+
+  // LATE ARRIVALS
+  // A DMA beat and the scrubber take banks that the registered grants and holds
+  // leave idle in this cycle. A beat that won the decision always finds its
+  // banks idle, and one that appeared behind a granted beat was out of sight of
+  // the decision, so no request that was seen loses to it and the port keeps
+  // one beat per cycle. A partial DMA write stays off the banks of a core
+  // access that lost the decision, and the scrubber off those of a DMA beat.
+  wire [BANKS-1:0] busy_now = rmw_hold | core_now | drn_bank_q | side_now;
+
+  assign dt_dma_gnt = axi_dt_req && !(|(dma_mask & busy_now)) &&
+                      (dma_gnt_q || (!dma_read_blocked && !(|(dma_part_mask & core_reserved_q))));
+  assign dt_scr_gnt = scr_dt_req && !scr_blocked &&
+                      !(|(scr_mask & (busy_now | (axi_dt_req ? dma_mask : {BANKS{1'b0}}))));
+
+
+  // NEXT-CYCLE REQUESTS
+  // A requester granted in this cycle may show a new request in the next one,
+  // which is not known yet, so it is considered again a cycle later. A refused
+  // request stays on its port unchanged until its grant.
+  wire dma_next = axi_dt_req && !dt_dma_gnt;
+  wire rep_next = rp_dt_req && !dt_rp_gnt;
+  wire ij_next = ij_dt_req && !dt_ij_gnt;
+  wire [BANKS-1:0] dfix_next = dfix_v & ~dfix_now;
+  wire [BANKS-1:0] sfix_next = sfix_v & ~sfix_now;
+
+  // ARBITRATION FOR THE NEXT CYCLE
   // Requesters are served in priority order, each granted whole when none of
   // its banks is taken by a higher one. A DMA beat that lost to the core or a
   // drain is promoted, and one that has waited AGE_LIMIT cycles ranks just
   // below the replay repair. Both keep their banks reserved even when they
   // cannot be granted yet, to bound the wait. An aged read that waits for a
   // rewrite slot reserves nothing, so the slot's repair can go first.
-  wire dma_part_low = axi_dt_we && axi_dt_wstrb[3:0] != 4'hf && axi_dt_wstrb[3:0] != 4'h0;
-  wire dma_part_high = axi_dt_we && axi_dt_wstrb[7:4] != 4'hf && axi_dt_wstrb[7:4] != 4'h0;
-  wire [BANKS-1:0] dma_part_mask = dma_mask & {(BANKS / 2) {dma_part_high, dma_part_low}};
-  wire [BANKS-1:0] taken_hold = rmw_hold;
-  wire rep_win = rp_dt_req && !(|(rep_mask & taken_hold));
-  wire [BANKS-1:0] rep_here = rep_win ? rep_mask : {BANKS{1'b0}};
-  wire [BANKS-1:0] taken_fix = taken_hold | rep_here;
-  wire dma_aged = axi_dt_req && dma_age_q == AGE_LIMIT && !dma_read_blocked;
+  wire [BANKS-1:0] taken_hold = rmw_hold_next;
+  wire rep_win = rep_next && !(|(rep_mask & taken_hold));
+  wire [BANKS-1:0] rep_claim = rep_win ? rep_mask : {BANKS{1'b0}};
+  wire [BANKS-1:0] taken_fix = taken_hold | rep_claim;
+  wire dma_aged = dma_next && dma_age_q == AGE_LIMIT && !dma_read_blocked;
   wire dma_aged_win = dma_aged && !(|(dma_mask & taken_fix));
   wire [BANKS-1:0] taken_aged = taken_fix | (dma_aged ? dma_mask : {BANKS{1'b0}});
-  wire [BANKS-1:0] dfix_win = dfix_v & ~taken_aged;
-  wire [BANKS-1:0] sfix_win = sfix_v & ~taken_aged & ~dfix_win;
+  wire [BANKS-1:0] dfix_win = dfix_next & ~taken_aged;
+  wire [BANKS-1:0] sfix_win = sfix_next & ~taken_aged & ~dfix_win;
   wire [BANKS-1:0] taken_rep = taken_aged | dfix_win | sfix_win;
-  wire ij_win = ij_dt_req && !(|(ij_mask & taken_rep));
+  wire ij_win = ij_next && !(|(ij_mask & taken_rep));
   wire [BANKS-1:0] taken_ij = taken_rep | (ij_win ? ij_mask : {BANKS{1'b0}});
-  wire dma_retry = axi_dt_req && dma_lost_q && !dma_aged;
+  wire dma_retry = dma_next && dma_lost_q && !dma_aged;
   wire dma_retry_win = dma_retry && !dma_read_blocked && !(|(dma_mask & taken_ij));
   wire [BANKS-1:0] taken_retry = taken_ij | (dma_retry ? dma_mask : {BANKS{1'b0}});
-  wire drn_urgent_win = ls_drn_req && ls_drn_urgent && !(|(ls_drn_bank & taken_retry));
-  wire [BANKS-1:0] taken_urgent = taken_retry | (drn_urgent_win ? ls_drn_bank : {BANKS{1'b0}});
-  wire core_win = ls_core_req_e1 && !(|(ls_core_bank_e1 & taken_urgent));
-  wire [BANKS-1:0] taken_core = taken_urgent | (core_win ? ls_core_bank_e1 : {BANKS{1'b0}});
+  wire drn_urgent_win = ls_drn_next_req && ls_drn_urgent && !(|(ls_drn_next_bank & taken_retry));
+  wire [BANKS-1:0] taken_urgent = taken_retry | (drn_urgent_win ? ls_drn_next_bank : {BANKS{1'b0}});
+
+  // The core request is formed late in R and ends at the grant and hold flops.
+  wire core_win = ls_core_req_r && !(|(ls_core_bank_r & taken_urgent));
+  wire [BANKS-1:0] taken_core = taken_urgent | (core_win ? ls_core_bank_r : {BANKS{1'b0}});
 
   // While the core access waits, nothing below it starts a read-modify-write
   // on its banks, so a stream of partial writes cannot hold it off.
-  wire [BANKS-1:0] core_reserved = ls_core_req_e1 && !core_win ? ls_core_bank_e1 : {BANKS{1'b0}};
-  wire dma_fresh = axi_dt_req && !dma_lost_q && !dma_aged;
+  wire [BANKS-1:0] core_reserved = ls_core_req_r && !core_win ? ls_core_bank_r : {BANKS{1'b0}};
+  wire dma_fresh = dma_next && !dma_lost_q && !dma_aged;
   wire dma_win = dma_fresh && !dma_read_blocked && !(|(dma_mask & taken_core)) &&
                  !(|(dma_part_mask & core_reserved));
   wire [BANKS-1:0] taken_dma = taken_core | (dma_win ? dma_mask : {BANKS{1'b0}});
-  wire drn_win = ls_drn_req && !ls_drn_urgent && !(|(ls_drn_bank & taken_dma)) &&
-                 !(|(ls_drn_part & core_reserved));
-  wire [BANKS-1:0] taken_drn = taken_dma | (drn_win ? ls_drn_bank : {BANKS{1'b0}});
-  wire scr_win = scr_dt_req && !scr_blocked && !(|(scr_mask & taken_drn));
+  wire drn_win = ls_drn_next_req && !ls_drn_urgent && !(|(ls_drn_next_bank & taken_dma)) &&
+                 !(|(ls_drn_next_part & core_reserved));
+  wire dma_win_any = dma_aged_win || dma_retry_win || dma_win;
+  wire drn_win_any = drn_urgent_win || drn_win;
 
-  assign dt_rp_gnt = rep_win;
-  assign dt_ij_gnt = ij_win;
-  assign dt_dma_gnt = dma_aged_win || dma_retry_win || dma_win;
-  assign dt_drn_gnt = drn_urgent_win || drn_win;
-  assign dt_core_gnt_e1 = core_win;
-  assign dt_scr_gnt = scr_win;
+  assign dt_core_win_r = core_win;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drn_gnt_q <= 1'b0;
+      drn_bank_q <= {BANKS{1'b0}};
+      rep_gnt_q <= 1'b0;
+      ij_gnt_q <= 1'b0;
+      dma_gnt_q <= 1'b0;
+      core_reserved_q <= {BANKS{1'b0}};
+      dfix_gnt_q <= {BANKS{1'b0}};
+      sfix_gnt_q <= {BANKS{1'b0}};
+    end else begin
+      drn_gnt_q <= drn_win_any;
+      drn_bank_q <= drn_win_any ? ls_drn_next_bank : {BANKS{1'b0}};
+      rep_gnt_q <= rep_win;
+      ij_gnt_q <= ij_win;
+      dma_gnt_q <= dma_win_any;
+      core_reserved_q <= core_reserved;
+      dfix_gnt_q <= dfix_win;
+      sfix_gnt_q <= sfix_win;
+    end
+  end
 
   // DMA PROMOTION AND AGE
   // Only a loss to the core or a drain promotes a beat. One that waits for a
   // held bank stays below the core, so the core access gets the bank first.
-  wire [BANKS-1:0] core_drain_owned = (core_win ? ls_core_bank_e1 : {BANKS{1'b0}}) |
-                                      (dt_drn_gnt ? ls_drn_bank : {BANKS{1'b0}});
+  wire [BANKS-1:0] core_drain_owned = (core_win ? ls_core_bank_r : {BANKS{1'b0}}) |
+                                      (drn_win_any ? ls_drn_next_bank : {BANKS{1'b0}});
   wire dma_waiting = axi_dt_req && !dt_dma_gnt;
 
   always @(posedge clk or negedge rst_n) begin
@@ -203,7 +289,7 @@ module ldsp_dtcm (
       dma_lost_q <= 1'b0;
       dma_age_q  <= 4'd0;
     end else begin
-      dma_lost_q <= dma_waiting && (dma_lost_q || |(dma_mask & core_drain_owned));
+      dma_lost_q <= dma_next && !dma_win_any && (dma_lost_q || |(dma_mask & core_drain_owned));
       if (!dma_waiting) dma_age_q <= 4'd0;
       else if (dma_age_q != AGE_LIMIT) dma_age_q <= dma_age_q + 4'd1;
     end
@@ -227,12 +313,12 @@ module ldsp_dtcm (
   // BANKS
   generate
     for (g = 0; g < BANKS; g = g + 1) begin : g_bank
-      wire fix_here = rep_here[g] || dfix_win[g] || sfix_win[g];
-      wire ij_here = ij_win && ij_mask[g];
+      wire fix_here = rep_here[g] || dfix_now[g] || sfix_now[g];
+      wire ij_here = dt_ij_gnt && ij_mask[g];
       wire dma_here = dt_dma_gnt && dma_mask[g];
       wire drn_here = dt_drn_gnt && ls_drn_bank[g];
-      wire core_here = core_win && ls_core_bank_e1[g];
-      wire scr_here = scr_win && scr_mask[g];
+      wire core_here = dt_core_gnt_e1 && ls_core_bank_e1[g];
+      wire scr_here = dt_scr_gnt && scr_mask[g];
       wire [3:0] strobe = axi_dt_wstrb[(g%2)*4+:4];
       wire [CODE_W-1:0] dma_code = {
         dma_check[(g%2)*CHK_W+:CHK_W], axi_dt_wdata[(g%2)*WORD_W+:WORD_W]
@@ -245,8 +331,8 @@ module ldsp_dtcm (
 
       always @* begin
         if (rep_here[g]) row = rp_dt_row;
-        else if (dfix_win[g]) row = dfix_row[g];
-        else if (sfix_win[g]) row = sfix_row[g];
+        else if (dfix_now[g]) row = dfix_row[g];
+        else if (sfix_now[g]) row = sfix_row[g];
         else if (ij_here) row = ij_dt_row;
         else if (dma_here) row = dma_row;
         else if (drn_here) row = ls_drn_row[g*ROW_W+:ROW_W];
@@ -269,6 +355,7 @@ module ldsp_dtcm (
           .op_bmask_i(dma_here ? strobe : ls_drn_bmask[g*4+:4]),
           .rdata_o(dt_rdata_e2[g*CODE_W+:CODE_W]),
           .hold_o(rmw_hold[g]),
+          .hold_next_o(rmw_hold_next[g]),
           .done_v_o(done_v[g]),
           .done_dma_o(done_dma[g]),
           .done_row_o(done_row[g*ROW_W+:ROW_W]),
@@ -304,7 +391,7 @@ module ldsp_dtcm (
         dma_due_pair <= dma_sent_pair;
         dma_due_read <= dma_sent_read;
       end
-      scr_sent_v <= scr_win;
+      scr_sent_v <= dt_scr_gnt;
       scr_due_v  <= scr_sent_v;
     end
   end
@@ -312,7 +399,7 @@ module ldsp_dtcm (
   always @(posedge clk) begin
     if (dt_dma_gnt) dma_sent_row <= dma_row;
     if (dma_sent_v) dma_due_row <= dma_sent_row;
-    if (scr_win) scr_sent_bank <= scr_dt_bank;
+    if (dt_scr_gnt) scr_sent_bank <= scr_dt_bank;
     if (scr_sent_v) scr_due_bank <= scr_sent_bank;
   end
 
@@ -350,11 +437,12 @@ module ldsp_dtcm (
       {{(BANKS - 2) {1'b0}}, pair_ce} << {dma_due_pair, 1'b0} : {BANKS{1'b0}};
   wire [BANKS-1:0] sfix_set = dt_scr_ce ? {{(BANKS - 1) {1'b0}}, 1'b1} << scr_due_bank :
                                           {BANKS{1'b0}};
-  wire [BANKS-1:0] dfix_covered;
+  wire [BANKS-1:0] dfix_same_row;
+  wire [BANKS-1:0] dfix_covered = dfix_now & dfix_same_row;
 
   generate
     for (g = 0; g < BANKS; g = g + 1) begin : g_covered
-      assign dfix_covered[g] = dfix_win[g] && dfix_row[g] == done_row[g*ROW_W+:ROW_W];
+      assign dfix_same_row[g] = dfix_row[g] == done_row[g*ROW_W+:ROW_W];
     end
   endgenerate
 
@@ -363,8 +451,8 @@ module ldsp_dtcm (
       dfix_v <= {BANKS{1'b0}};
       sfix_v <= {BANKS{1'b0}};
     end else begin
-      dfix_v <= (dfix_v & ~dfix_win) | (dfix_set & ~dfix_covered);
-      sfix_v <= (sfix_v & ~sfix_win) | sfix_set;
+      dfix_v <= (dfix_v & ~dfix_now) | (dfix_set & ~dfix_covered);
+      sfix_v <= (sfix_v & ~sfix_now) | sfix_set;
     end
   end
 

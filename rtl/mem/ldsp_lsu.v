@@ -25,7 +25,13 @@ module ldsp_lsu (
     input        cm_commit_c,
 
     // PIPELINE CONTROL
+    // Voted copies of one hold flop, one per consuming unit
     output ls_hold_e1,
+    output ls_hold_e1_issue,
+    output ls_hold_e1_scalar,
+    output ls_hold_e1_vmac,
+    output ls_hold_e1_valu,
+    output ls_hold_e1_errctl,
 
     // POINTER RESULT
     output        ls_ptr_we_e1,
@@ -70,6 +76,9 @@ module ldsp_lsu (
     output [ 31:0] ls_st_be_c,
 
     // CORE ACCESS
+    output         ls_core_req_r,
+    output [ 15:0] ls_core_bank_r,
+    input          dt_core_win_r,
     output         ls_core_req_e1,
     output [ 15:0] ls_core_bank_e1,
     output [159:0] ls_core_row_e1,
@@ -77,6 +86,9 @@ module ldsp_lsu (
     input  [623:0] dt_rdata_e2,
 
     // DRAIN
+    output         ls_drn_next_req,
+    output [ 15:0] ls_drn_next_bank,
+    output [ 15:0] ls_drn_next_part,
     output         ls_drn_req,
     output         ls_drn_urgent,
     output [ 15:0] ls_drn_bank,
@@ -280,7 +292,8 @@ module ldsp_lsu (
   reg ls_e1_fields_par_q;
   reg ls_e1_overlap_par_q;
   wire [ENTRIES-1:0] overlap_r;
-  wire advance_e1 = !ls_hold_e1;
+  wire hold_e1;
+  wire advance_e1 = !hold_e1;
 
   // The E1 access fields carry parity from R, checked when the access leaves E1.
   // The pointer is registered twice and compared instead, to keep the parity tree
@@ -385,17 +398,76 @@ module ldsp_lsu (
     end
   endgenerate
 
-  // HOLD AND BANK REQUEST
-  wire stbuf_full;
-  wire stbuf_overlap;
-  wire needs_read_e1 = ls_v_e1 && ls_read_e1_q;
-  wire overlap_block_e1 = needs_read_e1 && stbuf_overlap;
-  wire full_block_e1 = ls_v_e1 && ls_alloc_e1_q && stbuf_full;
-  wire blocked_e1 = overlap_block_e1 || full_block_e1;
+  // ACCESS IN E1 NEXT CYCLE
+  // The held access stays, and otherwise the one in R enters. The bank request
+  // does not wait for the issue decision, so a bundle that stays in R may be
+  // granted banks that it does not use. Only the hold waits for issue. A squash
+  // empties R and E1, so it withdraws the request, which also keeps a halted
+  // core off the banks that its drains need.
+  wire stbuf_full_next;
+  wire [ENTRIES-1:0] stbuf_live_next;
+  wire next_v = hold_e1 ? ls_v_e1 : dec_ls_v_r && iss_issue_r;
+  wire next_read = hold_e1 ? ls_read_e1_q : dec_ls_v_r && read_go_r;
+  wire next_alloc = hold_e1 ? ls_alloc_e1_q : alloc_go_r;
+  wire [ENTRIES-1:0] next_overlap = hold_e1 ? ls_overlap_e1 : overlap_r;
+  wire overlap_block_next = next_read && |(next_overlap & stbuf_live_next);
+  wire full_block_next = next_alloc && stbuf_full_next;
+  wire next_blocked = overlap_block_next || full_block_next;
+  wire hold_next = next_v && !cm_squash && (next_blocked || (next_read && !dt_core_win_r));
 
-  assign ls_core_req_e1 = needs_read_e1 && !blocked_e1;
+  assign ls_core_req_r  = next_read && !next_blocked && !cm_squash;
+  assign ls_core_bank_r = hold_e1 ? ls_bank_set_e1 : read_r;
+
+  // HOLD COPIES
+  ldsp_tmr_reg u_hold_lsu (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (hold_next),
+      .q_o  (hold_e1)
+  );
+
+  ldsp_tmr_reg u_hold_issue (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (hold_next),
+      .q_o  (ls_hold_e1_issue)
+  );
+
+  ldsp_tmr_reg u_hold_scalar (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (hold_next),
+      .q_o  (ls_hold_e1_scalar)
+  );
+
+  ldsp_tmr_reg u_hold_vmac (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (hold_next),
+      .q_o  (ls_hold_e1_vmac)
+  );
+
+  ldsp_tmr_reg u_hold_valu (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (hold_next),
+      .q_o  (ls_hold_e1_valu)
+  );
+
+  ldsp_tmr_reg u_hold_errctl (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (hold_next),
+      .q_o  (ls_hold_e1_errctl)
+  );
+
+  assign ls_hold_e1 = hold_e1;
+
+  // BANK ACCESS IN E1
+  wire needs_read_e1 = ls_v_e1 && ls_read_e1_q;
+
+  assign ls_core_req_e1  = needs_read_e1 && !hold_e1;
   assign ls_core_bank_e1 = ls_bank_set_e1;
-  assign ls_hold_e1 = blocked_e1 || (ls_core_req_e1 && !dt_core_gnt_e1);
 
   generate
     for (g = 0; g < BANKS; g = g + 1) begin : g_row
@@ -408,40 +480,46 @@ module ldsp_lsu (
   wire alloc_e1 = ls_v_e1 && ls_alloc_e1_q && advance_e1 && !cm_squash;
 
   ldsp_stbuf u_stbuf (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .alloc_i        (alloc_e1),
-      .alloc_word_i   (word_e1),
-      .alloc_count_i  (ls_count_e1),
-      .alloc_first_i  (ls_first_mask_e1),
-      .alloc_last_i   (ls_last_mask_e1),
-      .alloc_code_i   (code_e1),
-      .full_o         (stbuf_full),
-      .check_word_i   (word_r),
-      .check_count_i  (count_r),
-      .pending_i      (ls_v_e1 && ls_alloc_e1_q),
-      .pending_word_i (word_e1),
-      .pending_count_i(ls_count_e1),
-      .overlap_o      (overlap_r),
-      .hold_overlap_i (ls_overlap_e1),
-      .hold_blocked_o (stbuf_overlap),
-      .commit_i       (ls_st_commit),
-      .squash_i       (cm_squash),
-      .ls_drn_req     (ls_drn_req),
-      .ls_drn_urgent  (ls_drn_urgent),
-      .ls_drn_bank    (ls_drn_bank),
-      .ls_drn_row     (ls_drn_row),
-      .ls_drn_code    (ls_drn_code),
-      .ls_drn_part    (ls_drn_part),
-      .ls_drn_bmask   (ls_drn_bmask),
-      .dt_drn_gnt     (dt_drn_gnt),
-      .ij_fire_i      (ij_sb_fire),
-      .ij_index_i     (ij_index),
-      .ij_mask_i      (ij_mask),
-      .err_ev_o       (ls_sb_err_ev),
-      .err_ue_o       (ls_sb_err_ue),
-      .err_syn_o      (ls_sb_err_syn),
-      .err_idx_o      (ls_sb_err_idx)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .alloc_i         (alloc_e1),
+      .alloc_word_i    (word_e1),
+      .alloc_count_i   (ls_count_e1),
+      .alloc_first_i   (ls_first_mask_e1),
+      .alloc_last_i    (ls_last_mask_e1),
+      .alloc_code_i    (code_e1),
+      // E1 checks the buffer space of the next cycle instead.
+      /* verilator lint_off PINCONNECTEMPTY */
+      .full_o          (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .check_word_i    (word_r),
+      .check_count_i   (count_r),
+      .pending_i       (ls_v_e1 && ls_alloc_e1_q),
+      .pending_word_i  (word_e1),
+      .pending_count_i (ls_count_e1),
+      .overlap_o       (overlap_r),
+      .live_next_o     (stbuf_live_next),
+      .full_next_o     (stbuf_full_next),
+      .commit_i        (ls_st_commit),
+      .squash_i        (cm_squash),
+      .ls_drn_next_req (ls_drn_next_req),
+      .ls_drn_next_bank(ls_drn_next_bank),
+      .ls_drn_next_part(ls_drn_next_part),
+      .ls_drn_req      (ls_drn_req),
+      .ls_drn_urgent   (ls_drn_urgent),
+      .ls_drn_bank     (ls_drn_bank),
+      .ls_drn_row      (ls_drn_row),
+      .ls_drn_code     (ls_drn_code),
+      .ls_drn_part     (ls_drn_part),
+      .ls_drn_bmask    (ls_drn_bmask),
+      .dt_drn_gnt      (dt_drn_gnt),
+      .ij_fire_i       (ij_sb_fire),
+      .ij_index_i      (ij_index),
+      .ij_mask_i       (ij_mask),
+      .err_ev_o        (ls_sb_err_ev),
+      .err_ue_o        (ls_sb_err_ue),
+      .err_syn_o       (ls_sb_err_syn),
+      .err_idx_o       (ls_sb_err_idx)
   );
 
   // E1 POINTER
@@ -495,7 +573,7 @@ module ldsp_lsu (
       ls_v_e2 <= take_e2;
       ls_exc_e2 <= take_e2 && exc_e1;
       ls_ptr_we_e2_q <= take_e2 && ptr_we_e1;
-      ls_read_e2 <= take_e2 && needs_read_e1 ? ls_bank_set_e1 : {BANKS{1'b0}};
+      ls_read_e2 <= take_e2 && dt_core_gnt_e1 ? ls_bank_set_e1 : {BANKS{1'b0}};
       ls_par_bad_e2 <= take_e2 && par_bad_e1;
     end
   end

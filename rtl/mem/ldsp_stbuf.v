@@ -20,15 +20,20 @@ module ldsp_stbuf (
     input  [ 3:0] pending_count_i,
     output [ 7:0] overlap_o,
 
-    // OVERLAP IN E1
-    input  [7:0] hold_overlap_i,
-    output       hold_blocked_o,
+    // ENTRIES IN THE NEXT CYCLE
+    output [7:0] live_next_o,
+    output       full_next_o,
 
     // COMMIT AND SQUASH
     input commit_i,
     input squash_i,
 
-    // DRAIN
+    // DRAIN REQUEST FOR THE NEXT CYCLE
+    output        ls_drn_next_req,
+    output [15:0] ls_drn_next_bank,
+    output [15:0] ls_drn_next_part,
+
+    // DRAIN IN THIS CYCLE
     output         ls_drn_req,
     output         ls_drn_urgent,
     output [ 15:0] ls_drn_bank,
@@ -69,6 +74,19 @@ module ldsp_stbuf (
   localparam integer META_LAST_LO = META_FIRST_LO + 4;
   localparam integer META_USED = META_LAST_LO + 4;
   localparam [3:0] META_FIELD = 4'd9;  // injection field of the meta word
+
+  // HEAD REGISTER FIELDS
+  localparam integer HEAD_BANK_LO = 2 * LDSP_DBANKS;
+  localparam integer HEAD_ROW_LO = HEAD_BANK_LO + LDSP_DBANK_IDX_W;
+  localparam integer HEAD_NEXT_ROW_LO = HEAD_ROW_LO + LDSP_DROW_W;
+  localparam integer HEAD_COUNT_LO = HEAD_NEXT_ROW_LO + LDSP_DROW_W;
+  localparam integer HEAD_FIRST_LO = HEAD_COUNT_LO + 4;
+  localparam integer HEAD_LAST_LO = HEAD_FIRST_LO + 4;
+  localparam integer HEAD_SYN_LO = HEAD_LAST_LO + 4;
+  localparam integer HEAD_UE = HEAD_SYN_LO + LDSP_CHK32_W;
+  localparam integer HEAD_CE = HEAD_UE + 1;
+  localparam integer HEAD_W = HEAD_CE + 1;
+  localparam integer HEAD_CHK_W = 8;
 
   integer i;
   integer entry;
@@ -160,11 +178,19 @@ module ldsp_stbuf (
     end
   endgenerate
 
+  reg [META_CODE_W-1:0] meta_next[0:ENTRIES-1];
+
+  always @* begin
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      meta_next[entry] = (entry_written[entry] ? {alloc_check, alloc_meta} : meta_q[entry]) ^
+          meta_flip[entry*META_CODE_W+:META_CODE_W];
+    end
+  end
+
   always @(posedge clk) begin
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
       if (entry_touch[entry]) begin
-        meta_q[entry] <= (entry_written[entry] ? {alloc_check, alloc_meta} : meta_q[entry]) ^
-            meta_flip[entry*META_CODE_W+:META_CODE_W];
+        meta_q[entry] <= meta_next[entry];
         code_q[entry] <= (entry_written[entry] ? alloc_code_i : code_q[entry]) ^
             code_flip[entry*SLOTS*CODE_W+:SLOTS*CODE_W];
       end
@@ -204,46 +230,114 @@ module ldsp_stbuf (
 
   assign overlap_o = entry_hit;
 
-  // An entry that drains during the hold releases it.
-  assign hold_blocked_o = |(hold_overlap_i & valid);
+  // HEAD REGISTERS
+  // Slot 0 holds the corrected address fields of the entry that is the head in
+  // this cycle and slot 1 those of the entry behind it, so a drain in this cycle
+  // still lets the next entry request its banks for the next cycle. Both are
+  // reloaded every cycle from the entry words as they will be stored, so an
+  // injection into an entry reaches them too. Their own check bits stop a
+  // request from an upset slot, which the next reload then corrects.
+  wire [INDEX_W-1:0] head_next_index;
+  wire [HEAD_W-1:0] slot_fields[0:1];
+  wire [1:0] slot_ok;
 
-  // HEAD ENTRY
-  wire [META_CODE_W-1:0] head_meta_code = meta_q[head_index];
-  wire [SLOTS*CODE_W-1:0] head_code = code_q[head_index];
-  // The spare meta bits are always zero.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [META_W-1:0] head_meta;
-  wire [LDSP_CHK32_W-1:0] head_check;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [LDSP_CHK32_W-1:0] head_syn;
-  wire head_ce;
-  wire head_ue;
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_head
+      wire [INDEX_W-1:0] index = head_next_index + g[INDEX_W-1:0];
+      wire [META_CODE_W-1:0] code = meta_next[index];
+      // The spare meta bits are always zero.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [META_W-1:0] meta;
+      wire [LDSP_CHK32_W-1:0] unused_check;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [LDSP_CHK32_W-1:0] syn;
+      wire ce;
+      wire ue;
 
-  ldsp_secded_dec #(
-      .K(META_W)
-  ) u_meta_dec (
-      .data_i (head_meta_code[META_W-1:0]),
-      .check_i(head_meta_code[META_CODE_W-1:META_W]),
-      .syn_o  (head_syn),
-      .ce_o   (head_ce),
-      .ue_o   (head_ue),
-      .data_o (head_meta),
-      .check_o(head_check)
-  );
+      ldsp_secded_dec #(
+          .K(META_W)
+      ) u_dec (
+          .data_i (code[META_W-1:0]),
+          .check_i(code[META_CODE_W-1:META_W]),
+          .syn_o  (syn),
+          .ce_o   (ce),
+          .ue_o   (ue),
+          .data_o (meta),
+          .check_o(unused_check)
+      );
 
-  wire [WORD_ADDR_W-1:0] head_word = head_meta[META_WORD_LO+:WORD_ADDR_W];
-  wire [3:0] head_count = head_meta[META_COUNT_LO+:4];
-  wire [3:0] head_first = head_meta[META_FIRST_LO+:4];
-  wire [3:0] head_last = head_meta[META_LAST_LO+:4];
-  wire [LDSP_DBANK_IDX_W-1:0] head_bank = head_word[LDSP_DBANK_IDX_W-1:0];
-  wire [LDSP_DROW_W-1:0] head_row = head_word[WORD_ADDR_W-1:LDSP_DBANK_IDX_W];
-  wire [LDSP_DROW_W-1:0] head_next_row = head_row + 1'b1;
-  wire head_ready = valid[head_index] && committed[head_index];
+      wire [WORD_ADDR_W-1:0] start_word = meta[META_WORD_LO+:WORD_ADDR_W];
+      wire [3:0] count = meta[META_COUNT_LO+:4];
+      wire [3:0] first = meta[META_FIRST_LO+:4];
+      wire [3:0] last = meta[META_LAST_LO+:4];
+      wire [LDSP_DBANK_IDX_W-1:0] bank = start_word[LDSP_DBANK_IDX_W-1:0];
+      wire [LDSP_DROW_W-1:0] row = start_word[WORD_ADDR_W-1:LDSP_DBANK_IDX_W];
+      wire [LDSP_DBANKS-1:0] bank_set;
+      wire [LDSP_DBANKS-1:0] part_set;
+
+      for (f = 0; f < LDSP_DBANKS; f = f + 1) begin : g_bank
+        wire [LDSP_DBANK_IDX_W-1:0] slot = f[LDSP_DBANK_IDX_W-1:0] - bank;
+        wire in_span = slot < count;
+        wire [3:0] bmask = slot == 4'd0 ? first : slot == count - 4'd1 ? last : 4'hf;
+
+        assign bank_set[f] = in_span;
+        assign part_set[f] = in_span && bmask != 4'hf;
+      end
+
+      wire [HEAD_W-1:0] fields = {
+        ce, ue, syn, last, first, count, row + 1'b1, row, bank, part_set, bank_set
+      };
+      wire [HEAD_CHK_W-1:0] check;
+      wire [HEAD_CHK_W-1:0] recheck;
+      reg [HEAD_W-1:0] fields_q;
+      reg [HEAD_CHK_W-1:0] check_q;
+
+      ldsp_secded_enc #(
+          .K(HEAD_W)
+      ) u_enc (
+          .data_i  (fields),
+          .poison_i(1'b0),
+          .check_o (check)
+      );
+
+      always @(posedge clk) begin
+        fields_q <= fields;
+        check_q  <= check;
+      end
+
+      ldsp_secded_enc #(
+          .K(HEAD_W)
+      ) u_check (
+          .data_i  (fields_q),
+          .poison_i(1'b0),
+          .check_o (recheck)
+      );
+
+      assign slot_fields[g] = fields_q;
+      assign slot_ok[g] = recheck == check_q;
+    end
+  endgenerate
+
+  // Head fields in this cycle
+  wire [HEAD_W-1:0] head_fields = slot_fields[0];
+  wire [LDSP_DBANKS-1:0] head_bank_set = head_fields[0+:LDSP_DBANKS];
+  wire [LDSP_DBANKS-1:0] head_part_set = head_fields[LDSP_DBANKS+:LDSP_DBANKS];
+  wire [LDSP_DBANK_IDX_W-1:0] head_bank = head_fields[HEAD_BANK_LO+:LDSP_DBANK_IDX_W];
+  wire [LDSP_DROW_W-1:0] head_row = head_fields[HEAD_ROW_LO+:LDSP_DROW_W];
+  wire [LDSP_DROW_W-1:0] head_next_row = head_fields[HEAD_NEXT_ROW_LO+:LDSP_DROW_W];
+  wire [3:0] head_count = head_fields[HEAD_COUNT_LO+:4];
+  wire [3:0] head_first = head_fields[HEAD_FIRST_LO+:4];
+  wire [3:0] head_last = head_fields[HEAD_LAST_LO+:4];
+  wire [LDSP_CHK32_W-1:0] head_syn = head_fields[HEAD_SYN_LO+:LDSP_CHK32_W];
+  wire head_ue = head_fields[HEAD_UE];
+  wire head_ce = head_fields[HEAD_CE];
+  wire head_ready = valid[head_index] && committed[head_index] && slot_ok[0];
 
   // HEAD DATA CORRECTION
   // Each data word goes to the bank corrected. An uncorrectable one gets the
   // poison check bits encode(data) XOR P, so a full word is written as poison
   // and the bank merge poisons a partial one.
+  wire [SLOTS*CODE_W-1:0] head_code = code_q[head_index];
   wire [LDSP_CHK32_W-1:0] poison_check;
   wire [SLOTS*CODE_W-1:0] fixed_code;
   wire [SLOTS-1:0] word_ce;
@@ -298,16 +392,25 @@ module ldsp_stbuf (
     end
   end
 
-  // ENTRY ERROR EVENT
-  // An entry whose address cannot be corrected is dropped without a write.
-  // One event covers the whole entry, with the meta word's syndrome first.
+  // DRAIN IN THIS CYCLE
+  // The head drains only with the banks that it asked for in the cycle before,
+  // because the grant was decided on them. An entry whose address cannot be
+  // corrected is dropped without a write, and one event covers the whole
+  // entry, with the meta word's syndrome first.
+  reg [LDSP_DBANKS-1:0] asked_bank_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) asked_bank_q <= {LDSP_DBANKS{1'b0}};
+    else asked_bank_q <= ls_drn_next_bank;
+  end
+
   wire drop = head_ready && head_ue;
   wire drained = drop || (ls_drn_req && dt_drn_gnt);
   wire meta_error = head_ce || head_ue;
   wire data_error = |word_ce || |word_ue;
 
-  assign ls_drn_req = head_ready && !head_ue;
-  assign err_ev_o   = head_ready && (meta_error || data_error) && (drop || dt_drn_gnt);
+  assign ls_drn_req = head_ready && !head_ue && head_bank_set == asked_bank_q;
+  assign err_ev_o   = head_ready && (meta_error || data_error) && drained;
   assign err_ue_o   = head_ue || |word_ue;
   assign err_syn_o  = meta_error ? head_syn : data_syn;
   assign err_idx_o  = head_index;
@@ -316,7 +419,6 @@ module ldsp_stbuf (
   generate
     for (g = 0; g < LDSP_DBANKS; g = g + 1) begin : g_bank
       wire [LDSP_DBANK_IDX_W-1:0] slot = g[LDSP_DBANK_IDX_W-1:0] - head_bank;
-      wire in_span = slot < head_count;
       wire is_first = slot == 4'd0;
       wire is_last = slot == head_count - 4'd1;
       wire [3:0] bmask = is_first ? head_first : is_last ? head_last : 4'hf;
@@ -330,13 +432,24 @@ module ldsp_stbuf (
         end
       end
 
-      assign ls_drn_bank[g] = in_span;
+      assign ls_drn_bank[g] = head_bank_set[g];
       assign ls_drn_row[g*LDSP_DROW_W+:LDSP_DROW_W] = g < head_bank ? head_next_row : head_row;
       assign ls_drn_code[g*CODE_W+:CODE_W] = code;
-      assign ls_drn_part[g] = in_span && bmask != 4'hf;
+      assign ls_drn_part[g] = head_part_set[g];
       assign ls_drn_bmask[g*4+:4] = bmask;
     end
   endgenerate
+
+  // DRAIN REQUEST FOR THE NEXT CYCLE
+  // Slot 1 stands for the head of the next cycle when the present head leaves.
+  wire [INDEX_W-1:0] next_index = drained ? head_index + 1'b1 : head_index;
+  wire [HEAD_W-1:0] next_fields = drained ? slot_fields[1] : slot_fields[0];
+  wire next_ok = drained ? slot_ok[1] : slot_ok[0];
+
+  assign ls_drn_next_req = valid[next_index] && committed[next_index] && next_ok &&
+                           !next_fields[HEAD_UE];
+  assign ls_drn_next_bank = ls_drn_next_req ? next_fields[0+:LDSP_DBANKS] : {LDSP_DBANKS{1'b0}};
+  assign ls_drn_next_part = next_fields[LDSP_DBANKS+:LDSP_DBANKS];
 
   // URGENCY
   reg [3:0] wait_q;
@@ -352,6 +465,24 @@ module ldsp_stbuf (
   end
 
   assign ls_drn_urgent = full_o || wait_q == WAIT_LIMIT;
+
+  // ENTRIES IN THE NEXT CYCLE
+  // A squash empties E1, so these leave it out.
+  wire [  PTR_W-1:0] tail_step = tail_ptr + {{INDEX_W{1'b0}}, alloc};
+  reg  [ENTRIES-1:0] live_next;
+
+  always @* begin
+    live_next = valid;
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      if (alloc && tail_index == i[INDEX_W-1:0]) live_next[i] = 1'b1;
+      if (drained && head_index == i[INDEX_W-1:0]) live_next[i] = 1'b0;
+    end
+  end
+
+  assign live_next_o = live_next;
+  assign full_next_o = tail_step[INDEX_W-1:0] == head_next[INDEX_W-1:0] &&
+                       tail_step[INDEX_W] != head_next[INDEX_W];
+  assign head_next_index = head_next[INDEX_W-1:0];
 
   // NEXT STATE
   always @* begin

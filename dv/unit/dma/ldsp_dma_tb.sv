@@ -68,6 +68,8 @@ module ldsp_dma_tb;
   logic core_req = 1'b0;
   logic [15:0] core_bank = '0;
   logic [159:0] core_row = '0;
+  logic core_req_e1 = 1'b0;
+  logic [15:0] core_bank_e1 = '0;
   logic pt_poison_ev;
 
   ldsp_axi #(
@@ -176,53 +178,59 @@ module ldsp_dma_tb;
   );
 
   ldsp_dtcm u_dtcm (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .ls_core_req_e1 (core_req),
-      .ls_core_bank_e1(core_bank),
-      .ls_core_row_e1 (core_row),
-      .dt_core_gnt_e1 (),
-      .dt_rdata_e2    (),
-      .ls_drn_req     (1'b0),
-      .ls_drn_urgent  (1'b0),
-      .ls_drn_bank    (16'd0),
-      .ls_drn_row     (160'd0),
-      .ls_drn_code    (624'd0),
-      .ls_drn_part    (16'd0),
-      .ls_drn_bmask   (64'd0),
-      .dt_drn_gnt     (),
-      .dt_rmw_ev      (),
-      .dt_rmw_ue      (),
-      .dt_rmw_addr    (),
-      .dt_rmw_syn     (),
-      .axi_dt_req     (dt_req),
-      .axi_dt_we      (dt_we),
-      .axi_dt_addr    (dt_addr),
-      .axi_dt_wdata   (dt_wdata),
-      .axi_dt_wstrb   (dt_wstrb),
-      .dt_dma_gnt     (dt_gnt),
-      .dt_dma_rsp     (dt_rsp),
-      .dt_dma_rdata   (dt_rdata),
-      .dt_dma_ce      (dt_ce),
-      .dt_dma_ue      (dt_ue),
-      .dt_dma_syn     (dt_syn),
-      .rp_dt_req      (1'b0),
-      .rp_dt_bank     (4'd0),
-      .rp_dt_row      (10'd0),
-      .dt_rp_gnt      (),
-      .ij_dt_req      (1'b0),
-      .ij_dt_bank     (4'd0),
-      .ij_dt_row      (10'd0),
-      .ij_dt_mask     (39'd0),
-      .dt_ij_gnt      (),
-      .scr_dt_req     (1'b0),
-      .scr_dt_bank    (4'd0),
-      .scr_dt_row     (10'd0),
-      .dt_scr_gnt     (),
-      .dt_scr_rsp     (),
-      .dt_scr_ce      (),
-      .dt_scr_ue      (),
-      .dt_scr_syn     ()
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ls_core_req_r   (core_req),
+      .ls_core_bank_r  (core_bank),
+      .dt_core_win_r   (),
+      .ls_core_req_e1  (core_req_e1),
+      .ls_core_bank_e1 (core_bank_e1),
+      .ls_core_row_e1  (core_row),
+      .dt_core_gnt_e1  (),
+      .dt_rdata_e2     (),
+      .ls_drn_next_req (1'b0),
+      .ls_drn_next_bank(16'd0),
+      .ls_drn_next_part(16'd0),
+      .ls_drn_req      (1'b0),
+      .ls_drn_urgent   (1'b0),
+      .ls_drn_bank     (16'd0),
+      .ls_drn_row      (160'd0),
+      .ls_drn_code     (624'd0),
+      .ls_drn_part     (16'd0),
+      .ls_drn_bmask    (64'd0),
+      .dt_drn_gnt      (),
+      .dt_rmw_ev       (),
+      .dt_rmw_ue       (),
+      .dt_rmw_addr     (),
+      .dt_rmw_syn      (),
+      .axi_dt_req      (dt_req),
+      .axi_dt_we       (dt_we),
+      .axi_dt_addr     (dt_addr),
+      .axi_dt_wdata    (dt_wdata),
+      .axi_dt_wstrb    (dt_wstrb),
+      .dt_dma_gnt      (dt_gnt),
+      .dt_dma_rsp      (dt_rsp),
+      .dt_dma_rdata    (dt_rdata),
+      .dt_dma_ce       (dt_ce),
+      .dt_dma_ue       (dt_ue),
+      .dt_dma_syn      (dt_syn),
+      .rp_dt_req       (1'b0),
+      .rp_dt_bank      (4'd0),
+      .rp_dt_row       (10'd0),
+      .dt_rp_gnt       (),
+      .ij_dt_req       (1'b0),
+      .ij_dt_bank      (4'd0),
+      .ij_dt_row       (10'd0),
+      .ij_dt_mask      (39'd0),
+      .dt_ij_gnt       (),
+      .scr_dt_req      (1'b0),
+      .scr_dt_bank     (4'd0),
+      .scr_dt_row      (10'd0),
+      .dt_scr_gnt      (),
+      .dt_scr_rsp      (),
+      .dt_scr_ce       (),
+      .dt_scr_ue       (),
+      .dt_scr_syn      ()
   );
 
   int errors = 0;
@@ -236,7 +244,13 @@ module ldsp_dma_tb;
     if (errors <= 20) $display("ERROR @%0t: %s", $time, text);
   endfunction
 
-  // Fetch and core reads compete for the TCM banks at random.
+  // Fetch and core reads compete for the TCM banks at random. A core read asks for its
+  // banks a cycle before it reads them, as the load-store unit does from R.
+  always @(posedge clk) begin
+    core_req_e1  <= core_req;
+    core_bank_e1 <= core_bank;
+  end
+
   always @(negedge clk) begin
     fe_req      = ($urandom_range(99) < busy_percent);
     fe_redirect = fe_req && $urandom_range(1);  // fetch never redirects without a request

@@ -65,6 +65,17 @@ module ldsp_lsu_tb;
   logic [  15:0] ls_st_addr_c;
   logic [ 255:0] ls_st_data_c;
   logic [  31:0] ls_st_be_c;
+  logic          ls_hold_e1_issue;
+  logic          ls_hold_e1_scalar;
+  logic          ls_hold_e1_vmac;
+  logic          ls_hold_e1_valu;
+  logic          ls_hold_e1_errctl;
+  logic          ls_core_req_r;
+  logic [  15:0] ls_core_bank_r;
+  logic          dt_core_win_r;
+  logic          ls_drn_next_req;
+  logic [  15:0] ls_drn_next_bank;
+  logic [  15:0] ls_drn_next_part;
   logic          ls_core_req_e1;
   logic [  15:0] ls_core_bank_e1;
   logic [ 159:0] ls_core_row_e1;
@@ -119,122 +130,139 @@ module ldsp_lsu_tb;
   logic [   6:0] dt_scr_syn;
 
   ldsp_lsu u_lsu (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .dec_ls_v_r     (dec_ls_v_r),
-      .dec_ls_syl_r   (dec_ls_syl_r),
-      .iss_issue_r    (iss_issue_r),
-      .iss_sop_r      (iss_sop_r),
-      .iss_sop_e1     (iss_sop_e1),
-      .iss_vop_e1     (iss_vop_e1),
-      .cm_am0         (cm_am0),
-      .cm_ab0         (cm_ab0),
-      .cm_al0         (cm_al0),
-      .cm_am1         (cm_am1),
-      .cm_ab1         (cm_ab1),
-      .cm_al1         (cm_al1),
-      .cm_squash      (cm_squash),
-      .cm_commit_c    (cm_commit_c),
-      .ls_hold_e1     (ls_hold_e1),
-      .ls_ptr_we_e1   (ls_ptr_we_e1),
-      .ls_ptr_idx_e1  (ls_ptr_idx_e1),
-      .ls_ptr_data_e1 (ls_ptr_data_e1),
-      .ls_ptr_we_e2   (ls_ptr_we_e2),
-      .ls_ptr_idx_e2  (ls_ptr_idx_e2),
-      .ls_ptr_data_e2 (ls_ptr_data_e2),
-      .ls_ptr_we_e3   (ls_ptr_we_e3),
-      .ls_ptr_idx_e3  (ls_ptr_idx_e3),
-      .ls_ptr_data_e3 (ls_ptr_data_e3),
-      .ls_ptr_we_c    (ls_ptr_we_c),
-      .ls_ptr_idx_c   (ls_ptr_idx_c),
-      .ls_ptr_data_c  (ls_ptr_data_c),
-      .ls_ld_we_c     (ls_ld_we_c),
-      .ls_ld_idx_c    (ls_ld_idx_c),
-      .ls_ld_data_c   (ls_ld_data_c),
-      .ls_vld_we_c    (ls_vld_we_c),
-      .ls_vld_idx_c   (ls_vld_idx_c),
-      .ls_vld_data_c  (ls_vld_data_c),
-      .ls_addr_exc_c  (ls_addr_exc_c),
-      .ls_derr_ce_c   (ls_derr_ce_c),
-      .ls_derr_ue_c   (ls_derr_ue_c),
-      .ls_derr_addr_c (ls_derr_addr_c),
-      .ls_derr_syn_c  (ls_derr_syn_c),
-      .ls_par_err_c   (ls_par_err_c),
-      .ls_st_v_c      (ls_st_v_c),
-      .ls_st_addr_c   (ls_st_addr_c),
-      .ls_st_data_c   (ls_st_data_c),
-      .ls_st_be_c     (ls_st_be_c),
-      .ls_core_req_e1 (ls_core_req_e1),
-      .ls_core_bank_e1(ls_core_bank_e1),
-      .ls_core_row_e1 (ls_core_row_e1),
-      .dt_core_gnt_e1 (dt_core_gnt_e1),
-      .dt_rdata_e2    (dt_rdata_e2),
-      .ls_drn_req     (ls_drn_req),
-      .ls_drn_urgent  (ls_drn_urgent),
-      .ls_drn_bank    (ls_drn_bank),
-      .ls_drn_row     (ls_drn_row),
-      .ls_drn_code    (ls_drn_code),
-      .ls_drn_part    (ls_drn_part),
-      .ls_drn_bmask   (ls_drn_bmask),
-      .dt_drn_gnt     (dt_drn_gnt),
-      .ij_sb_fire     (ij_sb_fire),
-      .ij_index       (ij_index),
-      .ij_mask        (ij_mask),
-      .ls_sb_err_ev   (ls_sb_err_ev),
-      .ls_sb_err_ue   (ls_sb_err_ue),
-      .ls_sb_err_syn  (ls_sb_err_syn),
-      .ls_sb_err_idx  (ls_sb_err_idx),
-      .ij_par_fire    (1'b0)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .dec_ls_v_r       (dec_ls_v_r),
+      .dec_ls_syl_r     (dec_ls_syl_r),
+      .iss_issue_r      (iss_issue_r),
+      .iss_sop_r        (iss_sop_r),
+      .iss_sop_e1       (iss_sop_e1),
+      .iss_vop_e1       (iss_vop_e1),
+      .cm_am0           (cm_am0),
+      .cm_ab0           (cm_ab0),
+      .cm_al0           (cm_al0),
+      .cm_am1           (cm_am1),
+      .cm_ab1           (cm_ab1),
+      .cm_al1           (cm_al1),
+      .cm_squash        (cm_squash),
+      .cm_commit_c      (cm_commit_c),
+      .ls_hold_e1       (ls_hold_e1),
+      .ls_hold_e1_issue (ls_hold_e1_issue),
+      .ls_hold_e1_scalar(ls_hold_e1_scalar),
+      .ls_hold_e1_vmac  (ls_hold_e1_vmac),
+      .ls_hold_e1_valu  (ls_hold_e1_valu),
+      .ls_hold_e1_errctl(ls_hold_e1_errctl),
+      .ls_ptr_we_e1     (ls_ptr_we_e1),
+      .ls_ptr_idx_e1    (ls_ptr_idx_e1),
+      .ls_ptr_data_e1   (ls_ptr_data_e1),
+      .ls_ptr_we_e2     (ls_ptr_we_e2),
+      .ls_ptr_idx_e2    (ls_ptr_idx_e2),
+      .ls_ptr_data_e2   (ls_ptr_data_e2),
+      .ls_ptr_we_e3     (ls_ptr_we_e3),
+      .ls_ptr_idx_e3    (ls_ptr_idx_e3),
+      .ls_ptr_data_e3   (ls_ptr_data_e3),
+      .ls_ptr_we_c      (ls_ptr_we_c),
+      .ls_ptr_idx_c     (ls_ptr_idx_c),
+      .ls_ptr_data_c    (ls_ptr_data_c),
+      .ls_ld_we_c       (ls_ld_we_c),
+      .ls_ld_idx_c      (ls_ld_idx_c),
+      .ls_ld_data_c     (ls_ld_data_c),
+      .ls_vld_we_c      (ls_vld_we_c),
+      .ls_vld_idx_c     (ls_vld_idx_c),
+      .ls_vld_data_c    (ls_vld_data_c),
+      .ls_addr_exc_c    (ls_addr_exc_c),
+      .ls_derr_ce_c     (ls_derr_ce_c),
+      .ls_derr_ue_c     (ls_derr_ue_c),
+      .ls_derr_addr_c   (ls_derr_addr_c),
+      .ls_derr_syn_c    (ls_derr_syn_c),
+      .ls_par_err_c     (ls_par_err_c),
+      .ls_st_v_c        (ls_st_v_c),
+      .ls_st_addr_c     (ls_st_addr_c),
+      .ls_st_data_c     (ls_st_data_c),
+      .ls_st_be_c       (ls_st_be_c),
+      .ls_core_req_r    (ls_core_req_r),
+      .ls_core_bank_r   (ls_core_bank_r),
+      .dt_core_win_r    (dt_core_win_r),
+      .ls_core_req_e1   (ls_core_req_e1),
+      .ls_core_bank_e1  (ls_core_bank_e1),
+      .ls_core_row_e1   (ls_core_row_e1),
+      .dt_core_gnt_e1   (dt_core_gnt_e1),
+      .dt_rdata_e2      (dt_rdata_e2),
+      .ls_drn_next_req  (ls_drn_next_req),
+      .ls_drn_next_bank (ls_drn_next_bank),
+      .ls_drn_next_part (ls_drn_next_part),
+      .ls_drn_req       (ls_drn_req),
+      .ls_drn_urgent    (ls_drn_urgent),
+      .ls_drn_bank      (ls_drn_bank),
+      .ls_drn_row       (ls_drn_row),
+      .ls_drn_code      (ls_drn_code),
+      .ls_drn_part      (ls_drn_part),
+      .ls_drn_bmask     (ls_drn_bmask),
+      .dt_drn_gnt       (dt_drn_gnt),
+      .ij_sb_fire       (ij_sb_fire),
+      .ij_index         (ij_index),
+      .ij_mask          (ij_mask),
+      .ls_sb_err_ev     (ls_sb_err_ev),
+      .ls_sb_err_ue     (ls_sb_err_ue),
+      .ls_sb_err_syn    (ls_sb_err_syn),
+      .ls_sb_err_idx    (ls_sb_err_idx),
+      .ij_par_fire      (1'b0)
   );
 
   ldsp_dtcm u_dtcm (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .ls_core_req_e1 (ls_core_req_e1),
-      .ls_core_bank_e1(ls_core_bank_e1),
-      .ls_core_row_e1 (ls_core_row_e1),
-      .dt_core_gnt_e1 (dt_core_gnt_e1),
-      .dt_rdata_e2    (dt_rdata_e2),
-      .ls_drn_req     (ls_drn_req),
-      .ls_drn_urgent  (ls_drn_urgent),
-      .ls_drn_bank    (ls_drn_bank),
-      .ls_drn_row     (ls_drn_row),
-      .ls_drn_code    (ls_drn_code),
-      .ls_drn_part    (ls_drn_part),
-      .ls_drn_bmask   (ls_drn_bmask),
-      .dt_drn_gnt     (dt_drn_gnt),
-      .dt_rmw_ev      (dt_rmw_ev),
-      .dt_rmw_ue      (dt_rmw_ue),
-      .dt_rmw_addr    (dt_rmw_addr),
-      .dt_rmw_syn     (dt_rmw_syn),
-      .axi_dt_req     (axi_dt_req),
-      .axi_dt_we      (axi_dt_we),
-      .axi_dt_addr    (axi_dt_addr),
-      .axi_dt_wdata   (axi_dt_wdata),
-      .axi_dt_wstrb   (axi_dt_wstrb),
-      .dt_dma_gnt     (dt_dma_gnt),
-      .dt_dma_rsp     (dt_dma_rsp),
-      .dt_dma_rdata   (dt_dma_rdata),
-      .dt_dma_ce      (dt_dma_ce),
-      .dt_dma_ue      (dt_dma_ue),
-      .dt_dma_syn     (dt_dma_syn),
-      .rp_dt_req      (rp_dt_req),
-      .rp_dt_bank     (rp_dt_bank),
-      .rp_dt_row      (rp_dt_row),
-      .dt_rp_gnt      (dt_rp_gnt),
-      .ij_dt_req      (ij_dt_req),
-      .ij_dt_bank     (ij_dt_bank),
-      .ij_dt_row      (ij_dt_row),
-      .ij_dt_mask     (ij_dt_mask),
-      .dt_ij_gnt      (dt_ij_gnt),
-      .scr_dt_req     (scr_dt_req),
-      .scr_dt_bank    (scr_dt_bank),
-      .scr_dt_row     (scr_dt_row),
-      .dt_scr_gnt     (dt_scr_gnt),
-      .dt_scr_rsp     (dt_scr_rsp),
-      .dt_scr_ce      (dt_scr_ce),
-      .dt_scr_ue      (dt_scr_ue),
-      .dt_scr_syn     (dt_scr_syn)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ls_core_req_r   (ls_core_req_r),
+      .ls_core_bank_r  (ls_core_bank_r),
+      .dt_core_win_r   (dt_core_win_r),
+      .ls_core_req_e1  (ls_core_req_e1),
+      .ls_core_bank_e1 (ls_core_bank_e1),
+      .ls_core_row_e1  (ls_core_row_e1),
+      .dt_core_gnt_e1  (dt_core_gnt_e1),
+      .dt_rdata_e2     (dt_rdata_e2),
+      .ls_drn_next_req (ls_drn_next_req),
+      .ls_drn_next_bank(ls_drn_next_bank),
+      .ls_drn_next_part(ls_drn_next_part),
+      .ls_drn_req      (ls_drn_req),
+      .ls_drn_urgent   (ls_drn_urgent),
+      .ls_drn_bank     (ls_drn_bank),
+      .ls_drn_row      (ls_drn_row),
+      .ls_drn_code     (ls_drn_code),
+      .ls_drn_part     (ls_drn_part),
+      .ls_drn_bmask    (ls_drn_bmask),
+      .dt_drn_gnt      (dt_drn_gnt),
+      .dt_rmw_ev       (dt_rmw_ev),
+      .dt_rmw_ue       (dt_rmw_ue),
+      .dt_rmw_addr     (dt_rmw_addr),
+      .dt_rmw_syn      (dt_rmw_syn),
+      .axi_dt_req      (axi_dt_req),
+      .axi_dt_we       (axi_dt_we),
+      .axi_dt_addr     (axi_dt_addr),
+      .axi_dt_wdata    (axi_dt_wdata),
+      .axi_dt_wstrb    (axi_dt_wstrb),
+      .dt_dma_gnt      (dt_dma_gnt),
+      .dt_dma_rsp      (dt_dma_rsp),
+      .dt_dma_rdata    (dt_dma_rdata),
+      .dt_dma_ce       (dt_dma_ce),
+      .dt_dma_ue       (dt_dma_ue),
+      .dt_dma_syn      (dt_dma_syn),
+      .rp_dt_req       (rp_dt_req),
+      .rp_dt_bank      (rp_dt_bank),
+      .rp_dt_row       (rp_dt_row),
+      .dt_rp_gnt       (dt_rp_gnt),
+      .ij_dt_req       (ij_dt_req),
+      .ij_dt_bank      (ij_dt_bank),
+      .ij_dt_row       (ij_dt_row),
+      .ij_dt_mask      (ij_dt_mask),
+      .dt_ij_gnt       (dt_ij_gnt),
+      .scr_dt_req      (scr_dt_req),
+      .scr_dt_bank     (scr_dt_bank),
+      .scr_dt_row      (scr_dt_row),
+      .dt_scr_gnt      (dt_scr_gnt),
+      .dt_scr_rsp      (dt_scr_rsp),
+      .dt_scr_ce       (dt_scr_ce),
+      .dt_scr_ue       (dt_scr_ue),
+      .dt_scr_syn      (dt_scr_syn)
   );
 
   // ERROR COUNT
@@ -723,11 +751,14 @@ module ldsp_lsu_tb;
         end
       end
       if (ls_hold_e1) hold_cycles++;
-      if (e1_v && e1_op.mode == LDSP_LS_MODE_PM && !op_exc(e1_op) &&
-          (!ls_ptr_we_e1 || ls_ptr_idx_e1 !== e1_op.rb ||
-           ls_ptr_data_e1 !== ref_ptr(e1_op.base, e1_op.low)))
-        fail($sformatf("op %0d: E1 pointer %0d %0d %h", e1_op.id, ls_ptr_we_e1, ls_ptr_idx_e1,
-                       ls_ptr_data_e1));
+      if (e1_v && e1_op.mode == LDSP_LS_MODE_PM && !op_exc(
+              e1_op
+          ) && (!ls_ptr_we_e1 || ls_ptr_idx_e1 !== e1_op.rb || ls_ptr_data_e1 !== ref_ptr(
+              e1_op.base, e1_op.low
+          )))
+        fail($sformatf(
+             "op %0d: E1 pointer %0d %0d %h", e1_op.id, ls_ptr_we_e1, ls_ptr_idx_e1, ls_ptr_data_e1
+             ));
       else if (e1_v && (e1_op.mode != LDSP_LS_MODE_PM || op_exc(e1_op)) && ls_ptr_we_e1)
         fail($sformatf("op %0d: E1 pointer write without post-modify", e1_op.id));
 
@@ -895,8 +926,8 @@ module ldsp_lsu_tb;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (u_lsu.full_block_e1) cover_full++;
-      if (u_lsu.overlap_block_e1) cover_overlap++;
+      if (u_lsu.next_v && u_lsu.full_block_next) cover_full++;
+      if (u_lsu.next_v && u_lsu.overlap_block_next) cover_overlap++;
       if (ls_drn_urgent && dt_drn_gnt) cover_urgent++;
       if (axi_dt_req && u_dtcm.dma_lost_q) cover_dma_retry++;
       if (ls_core_req_e1 && dt_core_gnt_e1 && $countones(ls_core_bank_e1) == 9) cover_nine_banks++;
@@ -1067,7 +1098,7 @@ module ldsp_lsu_tb;
 
   always @(posedge clk) begin
     for (int b = 0; b < 16; b++) if (rst_n && bank_we[b]) bank_writes[b]++;
-    fix_writes += $countones(u_dtcm.dfix_win | u_dtcm.sfix_win);
+    fix_writes += $countones(u_dtcm.dfix_now | u_dtcm.sfix_now);
   end
 
   // REQUEST PORTS
@@ -1134,7 +1165,8 @@ module ldsp_lsu_tb;
   end
 
   always @(posedge clk) begin
-    if (rst_n && dt_scr_rsp !== scr_granted[1]) fail("scrub response not two cycles after its grant");
+    if (rst_n && dt_scr_rsp !== scr_granted[1])
+      fail("scrub response not two cycles after its grant");
     if (rst_n && dt_scr_rsp) begin
       scrub_responses++;
       if (scrub_expect.size() == 0) begin
@@ -1210,8 +1242,8 @@ module ldsp_lsu_tb;
     $display("DMA beats %0d, longest wait %0d cycles", dma_beats, dma_max_wait);
     $display("scrubber reads %0d, repair slot writes %0d", scrub_responses, fix_writes);
     check_coverage();
-    $display("control upsets %0d, store buffer errors %0d, drain corrections %0d", upsets, sb_events,
-             fix_events);
+    $display("control upsets %0d, store buffer errors %0d, drain corrections %0d", upsets,
+             sb_events, fix_events);
     if (sb_expect.size() != 0) fail($sformatf("%0d store buffer errors missing", sb_expect.size()));
     if (errors == 0) $display("PASS");
     else $display("FAIL (%0d errors)", errors);

@@ -587,7 +587,7 @@ task automatic test_scrub();
   word = 32'h5b04 >> 2;
   inject_flip(word, 22);
   request_scrub(word);
-  repeat (6) @(posedge clk);
+  repeat (7) @(posedge clk);
   if (bd_read(word) !== ref_encode(model_word(word)))
     fail($sformatf("scrubbed correctable word left %h", bd_read(word)));
   word_state[word] = 0;

@@ -31,7 +31,6 @@ module ldsp_tmr_tb;
   logic [350:0] alloc_code = '0;
   logic full;
   logic [7:0] overlap;
-  logic blocked;
   logic commit = 1'b0;
   logic squash = 1'b0;
   logic drn_req;
@@ -48,40 +47,43 @@ module ldsp_tmr_tb;
   logic [2:0] err_idx;
 
   ldsp_stbuf u_dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .alloc_i        (alloc),
-      .alloc_word_i   (alloc_word),
-      .alloc_count_i  (4'd1),
-      .alloc_first_i  (4'hf),
-      .alloc_last_i   (4'hf),
-      .alloc_code_i   (alloc_code),
-      .full_o         (full),
-      .check_word_i   (14'h0),
-      .check_count_i  (4'd0),
-      .pending_i      (1'b0),
-      .pending_word_i (14'h0),
-      .pending_count_i(4'd0),
-      .overlap_o      (overlap),
-      .hold_overlap_i (8'h0),
-      .hold_blocked_o (blocked),
-      .commit_i       (commit),
-      .squash_i       (squash),
-      .ls_drn_req     (drn_req),
-      .ls_drn_urgent  (drn_urgent),
-      .ls_drn_bank    (drn_bank),
-      .ls_drn_row     (drn_row),
-      .ls_drn_code    (drn_code),
-      .ls_drn_part    (drn_part),
-      .ls_drn_bmask   (drn_bmask),
-      .dt_drn_gnt     (drn_gnt),
-      .ij_fire_i      (1'b0),
-      .ij_index_i     (16'd0),
-      .ij_mask_i      (39'd0),
-      .err_ev_o       (err_ev),
-      .err_ue_o       (err_ue),
-      .err_syn_o      (err_syn),
-      .err_idx_o      (err_idx)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .alloc_i         (alloc),
+      .alloc_word_i    (alloc_word),
+      .alloc_count_i   (4'd1),
+      .alloc_first_i   (4'hf),
+      .alloc_last_i    (4'hf),
+      .alloc_code_i    (alloc_code),
+      .full_o          (full),
+      .check_word_i    (14'h0),
+      .check_count_i   (4'd0),
+      .pending_i       (1'b0),
+      .pending_word_i  (14'h0),
+      .pending_count_i (4'd0),
+      .overlap_o       (overlap),
+      .live_next_o     (),
+      .full_next_o     (),
+      .commit_i        (commit),
+      .squash_i        (squash),
+      .ls_drn_next_req (),
+      .ls_drn_next_bank(),
+      .ls_drn_next_part(),
+      .ls_drn_req      (drn_req),
+      .ls_drn_urgent   (drn_urgent),
+      .ls_drn_bank     (drn_bank),
+      .ls_drn_row      (drn_row),
+      .ls_drn_code     (drn_code),
+      .ls_drn_part     (drn_part),
+      .ls_drn_bmask    (drn_bmask),
+      .dt_drn_gnt      (drn_gnt),
+      .ij_fire_i       (1'b0),
+      .ij_index_i      (16'd0),
+      .ij_mask_i       (39'd0),
+      .err_ev_o        (err_ev),
+      .err_ue_o        (err_ue),
+      .err_syn_o       (err_syn),
+      .err_idx_o       (err_idx)
   );
 
   logic [31:0] data;
