@@ -295,6 +295,10 @@ module ldsp_lsu (
   wire hold_e1;
   wire advance_e1 = !hold_e1;
 
+  // The valid bit is inside the stage parity, so a squash of a held access
+  // flips the parity bit with it.
+  wire v_e1_next = cm_squash ? 1'b0 : advance_e1 ? dec_ls_v_r && iss_issue_r : ls_v_e1;
+
   // The E1 access fields carry parity from R, checked when the access leaves E1.
   // The pointer is registered twice and compared instead, to keep the parity tree
   // off the end of its longer adder path. The copy holds the complement so that
@@ -327,9 +331,16 @@ module ldsp_lsu (
       ls_overlap_e1 <= {ENTRIES{1'b0}};
       ls_e1_fields_par_q <= 1'b0;
       ls_e1_overlap_par_q <= 1'b0;
+      ls_syl_e1 <= {FIELD_W{1'b0}};
+      ls_e1_par_q <= 1'b0;
     end else begin
-      if (cm_squash) ls_v_e1 <= 1'b0;
-      else if (advance_e1) ls_v_e1 <= dec_ls_v_r && iss_issue_r;
+      ls_v_e1 <= v_e1_next;
+      if (advance_e1) begin
+        ls_syl_e1   <= syl_r;
+        ls_e1_par_q <= ^{v_e1_next, syl_r};
+      end else begin
+        ls_e1_par_q <= ls_e1_par_q ^ par_flip_e1 ^ ls_v_e1 ^ v_e1_next;
+      end
       if (advance_e1) begin
         ls_exc_e1_q <= exc_r;
         ls_go_e1_q <= go_r;
@@ -345,8 +356,6 @@ module ldsp_lsu (
 
   always @(posedge clk) begin
     if (advance_e1) begin
-      ls_syl_e1 <= syl_r;
-      ls_e1_par_q <= ^{dec_ls_v_r && iss_issue_r, syl_r};
       ls_addr_e1 <= addr_r[ADDR_W-1:0];
       ls_ptr_e1 <= ptr_r;
       ls_ptr_copy_e1 <= ~ptr_r;
@@ -356,8 +365,6 @@ module ldsp_lsu (
       ls_lanes_e1 <= lanes_r;
       ls_next_row_e1 <= next_row_r;
       ls_wrap_e1 <= wrap_r;
-    end else begin
-      ls_e1_par_q <= ls_e1_par_q ^ par_flip_e1;
     end
   end
 
@@ -557,10 +564,10 @@ module ldsp_lsu (
     ls_next_row_e1,
     ls_wrap_e1
   };
-  wire par_bad_e1 = ls_v_e1 && ((^{ls_v_e1, ls_syl_e1} != (ls_e1_par_q ^ par_flip_e1)) ||
-                                fields_par_e1 != ls_e1_fields_par_q ||
-                                ls_ptr_e1 != ~ls_ptr_copy_e1 ||
-                                ^ls_overlap_e1 != ls_e1_overlap_par_q);
+  wire par_bad_e1 = ^{ls_v_e1, ls_syl_e1} != (ls_e1_par_q ^ par_flip_e1) ||
+                    (ls_v_e1 && (fields_par_e1 != ls_e1_fields_par_q ||
+                                 ls_ptr_e1 != ~ls_ptr_copy_e1 ||
+                                 ^ls_overlap_e1 != ls_e1_overlap_par_q));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -569,25 +576,29 @@ module ldsp_lsu (
       ls_ptr_we_e2_q <= 1'b0;
       ls_read_e2 <= {BANKS{1'b0}};
       ls_par_bad_e2 <= 1'b0;
+      ls_op_e2 <= 4'd0;
+      ls_rt_e2 <= 5'd0;
+      ls_ptr_idx_e2_q <= 5'd0;
+      ls_e2_par_q <= 1'b0;
     end else begin
+      ls_op_e2 <= op_e1;
+      ls_rt_e2 <= rt_e1;
+      ls_ptr_idx_e2_q <= rb_e1;
+      ls_e2_par_q <= ^{take_e2, op_e1, rt_e1, take_e2 && ptr_we_e1, rb_e1};
       ls_v_e2 <= take_e2;
       ls_exc_e2 <= take_e2 && exc_e1;
       ls_ptr_we_e2_q <= take_e2 && ptr_we_e1;
       ls_read_e2 <= take_e2 && dt_core_gnt_e1 ? ls_bank_set_e1 : {BANKS{1'b0}};
-      ls_par_bad_e2 <= take_e2 && par_bad_e1;
+      ls_par_bad_e2 <= advance_e1 && !cm_squash && par_bad_e1;
     end
   end
 
   always @(posedge clk) begin
     if (take_e2) begin
-      ls_op_e2 <= op_e1;
-      ls_rt_e2 <= rt_e1;
-      ls_ptr_idx_e2_q <= rb_e1;
       ls_ptr_data_e2_q <= ls_ptr_e1;
       ls_addr_e2 <= ls_addr_e1;
       ls_st_data_e2 <= vector_e1 ? iss_vop_e1[PORT_DATA*VLEN+:VLEN] :
                                    {{(VLEN - XLEN) {1'b0}}, iss_sop_e1[PORT_DATA*XLEN+:XLEN]};
-      ls_e2_par_q <= ^{op_e1, rt_e1, ptr_we_e1, rb_e1};
     end
   end
 
@@ -642,7 +653,7 @@ module ldsp_lsu (
   reg ls_par_bad_e3;
   wire take_e3 = ls_v_e2 && !cm_squash;
   wire control_par_e2 = ^{ls_op_e2, ls_rt_e2, ls_ptr_we_e2_q, ls_ptr_idx_e2_q};
-  wire par_bad_e2 = ls_v_e2 && control_par_e2 != (ls_e2_par_q ^ par_flip_e2);
+  wire par_bad_e2 = ^{ls_v_e2, control_par_e2} != (ls_e2_par_q ^ par_flip_e2);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -651,24 +662,28 @@ module ldsp_lsu (
       ls_ptr_we_e3_q <= 1'b0;
       ls_read_e3 <= {BANKS{1'b0}};
       ls_par_bad_e3 <= 1'b0;
+      ls_op_e3 <= 4'd0;
+      ls_rt_e3 <= 5'd0;
+      ls_ptr_idx_e3_q <= 5'd0;
+      ls_e3_par_q <= 1'b0;
     end else begin
+      ls_op_e3 <= ls_op_e2;
+      ls_rt_e3 <= ls_rt_e2;
+      ls_ptr_idx_e3_q <= ls_ptr_idx_e2_q;
+      ls_e3_par_q <= ^{take_e3, ls_op_e2, ls_rt_e2, take_e3 && ls_ptr_we_e2_q, ls_ptr_idx_e2_q};
       ls_v_e3 <= take_e3;
       ls_exc_e3 <= take_e3 && ls_exc_e2;
       ls_ptr_we_e3_q <= take_e3 && ls_ptr_we_e2_q;
       ls_read_e3 <= take_e3 ? ls_read_e2 : {BANKS{1'b0}};
-      ls_par_bad_e3 <= take_e3 && (ls_par_bad_e2 || par_bad_e2);
+      ls_par_bad_e3 <= !cm_squash && (ls_par_bad_e2 || par_bad_e2);
     end
   end
 
   always @(posedge clk) begin
     if (take_e3) begin
-      ls_op_e3 <= ls_op_e2;
-      ls_rt_e3 <= ls_rt_e2;
-      ls_ptr_idx_e3_q <= ls_ptr_idx_e2_q;
       ls_ptr_data_e3_q <= ls_ptr_data_e2_q;
       ls_addr_e3 <= ls_addr_e2;
       ls_st_data_e3 <= ls_st_data_e2;
-      ls_e3_par_q <= control_par_e2;
     end
     if (take_e3 && ls_read_e2 != {BANKS{1'b0}}) begin
       ls_raw_e3 <= dt_rdata_e2;
@@ -726,7 +741,7 @@ module ldsp_lsu (
   reg ls_par_bad_c;
   wire take_c = ls_v_e3 && !cm_squash;
   wire control_par_e3 = ^{ls_op_e3, ls_rt_e3, ls_ptr_we_e3_q, ls_ptr_idx_e3_q};
-  wire par_bad_e3 = ls_v_e3 && control_par_e3 != (ls_e3_par_q ^ par_flip_e3);
+  wire par_bad_e3 = ^{ls_v_e3, control_par_e3} != (ls_e3_par_q ^ par_flip_e3);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -736,21 +751,26 @@ module ldsp_lsu (
       ls_derr_ce_c_q <= 1'b0;
       ls_derr_ue_c_q <= 1'b0;
       ls_par_bad_c <= 1'b0;
+      ls_op_c <= 4'd0;
+      ls_rt_c <= 5'd0;
+      ls_ptr_idx_c_q <= 5'd0;
+      ls_c_par_q <= 1'b0;
     end else begin
+      ls_op_c <= ls_op_e3;
+      ls_rt_c <= ls_rt_e3;
+      ls_ptr_idx_c_q <= ls_ptr_idx_e3_q;
+      ls_c_par_q <= ^{take_c, ls_op_e3, ls_rt_e3, take_c && ls_ptr_we_e3_q, ls_ptr_idx_e3_q};
       ls_v_c <= take_c;
       ls_exc_c <= take_c && ls_exc_e3;
       ls_ptr_we_c_q <= take_c && ls_ptr_we_e3_q;
       ls_derr_ce_c_q <= take_c && derr_ce_e3;
       ls_derr_ue_c_q <= take_c && derr_ue_e3;
-      ls_par_bad_c <= take_c && (ls_par_bad_e3 || par_bad_e3);
+      ls_par_bad_c <= !cm_squash && (ls_par_bad_e3 || par_bad_e3);
     end
   end
 
   always @(posedge clk) begin
     if (take_c) begin
-      ls_op_c <= ls_op_e3;
-      ls_rt_c <= ls_rt_e3;
-      ls_ptr_idx_c_q <= ls_ptr_idx_e3_q;
       ls_ptr_data_c_q <= ls_ptr_data_e3_q;
       ls_addr_c <= ls_addr_e3;
       ls_st_data_c_q <= ls_st_data_e3;
@@ -758,7 +778,6 @@ module ldsp_lsu (
       ls_vector_c <= vector_e3;
       ls_derr_addr_c_q <= derr_addr_e3;
       ls_derr_syn_c_q <= derr_syn_e3;
-      ls_c_par_q <= control_par_e3;
     end
   end
 
@@ -791,8 +810,8 @@ module ldsp_lsu (
                                                 size_c == SIZE_HALF ? 4'h3 : 4'h1};
 
   // PARITY CHECK
-  wire control_par_c = ^{ls_op_c, ls_rt_c, ls_ptr_we_c_q, ls_ptr_idx_c_q};
-  wire par_bad_now_c = ls_v_c && control_par_c != (ls_c_par_q ^ par_flip_c);
+  wire control_par_c = ^{ls_v_c, ls_op_c, ls_rt_c, ls_ptr_we_c_q, ls_ptr_idx_c_q};
+  wire par_bad_now_c = control_par_c != (ls_c_par_q ^ par_flip_c);
 
   assign ls_par_err_c = ls_par_bad_c || par_bad_now_c;
 
