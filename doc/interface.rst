@@ -580,8 +580,10 @@ scrubber's fix, an injection, a DMA beat that lost the bank to the core access
 or a drain, the store drain when the buffer is full or its oldest committed
 entry has waited eight cycles (a promoted drain), the core access in E1, a DMA
 beat, the store drain, and the scrubber. While the core access waits, no
-requester below it starts a read-modify-write on its banks. The outcomes seen
-at the ports follow.
+requester below it starts a read-modify-write on its banks. The arbiter
+decides each grant in the cycle before the access, so requests meet in that
+cycle, and a DMA beat or scrubber read presented too late for it takes only a
+bank left idle. The outcomes seen at the ports follow.
 
 .. list-table::
    :header-rows: 1

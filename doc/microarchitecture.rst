@@ -55,10 +55,11 @@ Pipeline
    * - R
      - scoreboard, whole-bundle issue, register reads with detection,
        forwarding, branch and loop-setup resolution, redirect, AGU, bank set
-       and store-buffer overlap of the load or store
+       and store-buffer overlap of the load or store, data TCM bank decision
+       and E1 hold for the next cycle
    * - E1
      - scalar ALU, vector ALU first stage, MAC operand select and partial
-       products, data TCM bank request from registered address, store data
+       products, data TCM bank access on registered grants, store data
        encoding
    * - E2
      - MAC products and accumulator read, vector ALU second stage, bank data
@@ -105,15 +106,67 @@ address. All of it is registered into E1 when E1 advances. While R stalls or
 E1 holds, R recomputes it every cycle from fresh forwards, and a held access
 keeps what it registered.
 
-E1 then works from flops only:
+The hold is decided in the cycle before it acts, for the access that will be
+in E1 next. That access is the one in E1 when E1 holds and the one in R
+otherwise, selected by the load-store unit's own hold copy. For it the unit
+forms:
 
-* the access is blocked on an overlap while (overlap vector AND entry valid)
-  is not zero, so an entry that drains during the hold releases it,
-* a store is blocked while the buffer has no free entry,
-* a blocked access requests no banks, so it never takes the bank that its
-  own entry needs to drain,
-* ``ls_hold_e1`` is the block, or a request that the bank arbiter did not
-  grant.
+* an overlap block, while (overlap vector AND entries valid next cycle) is
+  not zero. The entries valid next cycle leave out the head when it drains in
+  this cycle and include the entry that the store in E1 takes, so a load
+  right behind a store to the same word holds,
+* a full block, when a store will find no free entry next cycle, counting the
+  entry that the store in E1 takes,
+* a bank request (``ls_core_req_r``, ``ls_core_bank_r``) when the access
+  reads banks and is not blocked.
+
+The data TCM arbitrates the request with every other requester for the next
+cycle and returns the outcome (``dt_core_win_r``) in the same cycle. The hold
+of the next cycle is the block, or a request that lost. It is registered in
+one voted triple (``ldsp_tmr_reg``) per consuming unit, so no copy drives the
+E1 enables of two units and one upset in one flop of a copy is outvoted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Wire in ``ldsp_core``
+     - Flops
+     - Consumer
+   * - ``ls_hold_e1_issue``
+     - ``u_lsu.u_hold_issue.copy{0,1,2}_q``
+     - ``ldsp_issue``
+   * - ``ls_hold_e1_scalar``
+     - ``u_lsu.u_hold_scalar.copy{0,1,2}_q``
+     - ``ldsp_scalar``
+   * - ``ls_hold_e1_vmac``
+     - ``u_lsu.u_hold_vmac.copy{0,1,2}_q``
+     - ``ldsp_vmac``
+   * - ``ls_hold_e1_valu``
+     - ``u_lsu.u_hold_valu.copy{0,1,2}_q``
+     - ``ldsp_valu``
+   * - ``ls_hold_e1_errctl``
+     - ``u_lsu.u_hold_errctl.copy{0,1,2}_q``
+     - ``ldsp_errctl``
+   * - ``ls_hold_e1``
+     - ``u_lsu.u_hold_lsu.copy{0,1,2}_q``
+     - ``ldsp_lsu`` (E1 enables, store-buffer allocation, request select)
+
+Whether the access in R enters E1 depends on the issue decision
+(``iss_issue_r``), which is formed late. The bank request therefore does not
+wait for it. When E1 does not hold, the R access of a valid load-store slot
+asks for its banks whether or not the bundle issues, and a bundle that stays
+in R leaves the granted banks idle for a cycle. A squash withdraws the
+request, so a halted core (which squashes in every cycle) keeps no banks from
+the drains of its last stores. Only the hold takes
+``iss_issue_r``, through one gate in front of the hold flops, so a bundle that
+does not issue leaves a bubble and no hold.
+
+The address, bank set and overlap formed in R are the one late path into the
+data TCM. They end at its grant flops and, one gate behind the core grant, at
+the hold copies. In E1 a blocked access never reads, so it never takes the
+bank that its own entry needs to drain, and an access leaves E1 only with its
+banks granted.
 
 Only the LS unit allocates store-buffer entries, and only from E1, so no
 entry can be reused while a held access still points at it.
@@ -127,6 +180,17 @@ registered a second time as its complement instead, and E1 compares the two
 either check marks the bundle as a parity error, and C flushes and refetches it. An access whose
 registered address flipped therefore never commits, and its store-buffer
 entry is discarded with the flush.
+
+The slot valid bit of every LS stage is inside that stage's parity, which
+also covers the syllable in E1 and the opcode, target, pointer write and
+pointer index in E2, E3 and C. These control fields load in every cycle and
+reset to zero, so a bubble carries correct parity and so does the state after
+reset. A squash that empties a held E1 flips its parity bit with the valid
+bit. The checks are not qualified by a valid bit, and a failure found in any
+stage travels to C with the stage whether the slot is valid or not, so a
+valid bit that flips to 0 still makes the bundle refetch. Only the E1 address
+fields, overlap vector and pointer copy are checked while the slot is valid,
+because that bit is itself protected.
 
 The wide E1 operand registers of issue load from R whenever E1 is not held,
 so their enable is the hold alone and does not wait for the issue decision.
@@ -198,6 +262,47 @@ discarded on a squash.
   corrected, merged with the new bytes, re-encoded and written while the bank
   is held. An uncorrectable read there writes poison.
 
+The drain works from two head registers, so its request to the data TCM
+leaves flops. Slot 0 holds the corrected fields of the head entry and slot 1
+those of the entry behind it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Field
+     - Bits
+     - Contents
+   * - bank set, partial set
+     - 16, 16
+     - banks of the entry, and those of its partial words
+   * - first bank, row, next row
+     - 4, 10, 10
+     - banks below the first bank take the next row
+   * - count, first mask, last mask
+     - 4, 4, 4
+     - word count and byte masks of the first and last words
+   * - syndrome, CE, UE
+     - 7, 1, 1
+     - result of decoding the entry's address and mask word
+   * - check bits
+     - 8
+     - SECDED over the 77 bits above
+
+Both slots are reloaded every cycle from the entry words as they will be
+stored in the next cycle, so an allocation or an injection reaches them at
+once. The drain request for the next cycle (``ls_drn_next_req``,
+``ls_drn_next_bank``, ``ls_drn_next_part``) comes from slot 0, or from slot 1
+when the head leaves in this cycle, which keeps whole-word entries draining
+one per cycle. The head drains only with the bank set it requested in the
+cycle before, and its rows, masks and event come from slot 0. The data words
+are still read from the entry and corrected on their way to the bank.
+
+A slot whose check bits do not match requests nothing and cannot drain or
+drop its entry. The next reload rewrites it from the entry, so an upset in a
+slot costs the drain a cycle, is corrected without a log entry, and never
+writes a wrong bank or row.
+
 A load's bank words are checked in E2, and their raw code words and
 syndromes are registered into E3. E3 rotates the code words so that the word
 at the access address comes first, then runs a full decoder on each of the
@@ -212,6 +317,77 @@ target word traps the store precisely.
 
 Bank and port arbitration
 -------------------------
+
+The data TCM decides every grant in the cycle before the access and
+registers it. In each cycle it arbitrates the requests that will stand in the
+next one:
+
+* the access that will be in E1 (``ls_core_req_r``, ``ls_core_bank_r``),
+* the drain of the entry that will be the head, from the head registers,
+* the DMA beat, repair and injection requests on their ports, unless granted
+  in this cycle,
+* the rewrite and fix slots not granted in this cycle,
+* the banks that a read-modify-write holds in the next cycle, known from the
+  operations issued in this cycle.
+
+The decision is registered as the granted bank set of each requester, and
+in the access cycle a few gates turn it into bank operations:
+
+* The E1 access reads its banks when its hold copy is low, so the core grant
+  needs no flop of its own. A load-store slot that did not issue leaves its
+  granted banks idle.
+* A DMA beat and the scrubber take any bank that the registered grants and
+  holds leave idle, and the scrubber also stays off the banks of a presented
+  beat. This covers a beat that won the decision and a beat that appeared
+  behind a granted one, out of sight of the decision. No request seen by the
+  decision loses to such a late grant, so the order above holds, and a DMA
+  channel and the scrubber walk keep one access per cycle. A partial DMA
+  write takes no bank of a core access that lost the decision.
+* The drain goes ahead when its head registers still show the bank set that
+  was granted.
+* A repair, rewrite, fix, injection or drain stands back from a bank that the
+  E1 read or a held write uses, and the drain also from those side grants.
+  This never happens without an upset, so an upset in one grant flop can
+  delay a requester but never puts two on one bank.
+
+A requester granted in one cycle shows its next request only in the next, so
+repairs and injections are granted at most every other cycle, and a repair
+starts a cycle after its request. The data TCM ports towards the load-store
+unit are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``ls_core_req_r``, ``ls_core_bank_r``
+     - 1, 16
+     - banks read by the access in E1 next cycle, formed late in R
+   * - ``dt_core_win_r``
+     - 1
+     - that access is granted, combinational, ends at the hold copies
+   * - ``ls_core_req_e1``, ``ls_core_bank_e1``, ``ls_core_row_e1``
+     - 1, 16, 160
+     - the access in E1 reads and is not held, from its registers
+   * - ``dt_core_gnt_e1``
+     - 1
+     - the access in E1 reads its banks in this cycle (``ls_core_req_e1``,
+       which already excludes a held access)
+   * - ``ls_drn_next_req``, ``ls_drn_next_bank``, ``ls_drn_next_part``
+     - 1, 16, 16
+     - drain of the next cycle's head entry, its banks and partial words
+   * - ``ls_drn_req``, ``ls_drn_bank``, ``ls_drn_part``, ``ls_drn_row``,
+       ``ls_drn_bmask``, ``ls_drn_code``
+     - 1, 16, 16, 160, 64, 624
+     - the head entry in this cycle, ready and matching its request
+   * - ``dt_drn_gnt``
+     - 1
+     - the head drains in this cycle
+   * - ``ls_drn_urgent``
+     - 1
+     - the buffer is full or its head has waited eight cycles
 
 Each data TCM bank grants one requester per cycle:
 
@@ -892,8 +1068,8 @@ synthesis.
 The R-stage paths are the longest control paths and must be timed after
 placement. One is register read, forward, compare, the select between
 registered target PCs and the program TCM address setup. The other is
-register read, forward, AGU, word span, bank set, overlap compare and the
-parity of the E1 fields. The E1 hold no longer reaches the program TCM. A
+register read, forward, AGU, word span, bank set, overlap compare, the data
+TCM arbiter and its grant flops, and the E1 hold copies. The E1 hold no longer reaches the program TCM. A
 Yosys selection of the combinational fan-out of ``ls_hold_e1`` in the
 flattened core reaches issue (``iss_issue_r``) and the take of D
 (``dec_take_d``), which end at registers, and no fetch request, fetch line
