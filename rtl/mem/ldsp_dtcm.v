@@ -192,7 +192,7 @@ module ldsp_dtcm (
   // leave idle in this cycle. A beat that won the decision always finds its
   // banks idle, and one that appeared behind a granted beat was out of sight of
   // the decision, so no request that was seen loses to it and the port keeps
-  // one beat per cycle. A partial DMA write stays off the banks of a core
+  // one beat per cycle. A late partial DMA write stays off the banks of a core
   // access that lost the decision, and the scrubber off those of a DMA beat.
   wire [BANKS-1:0] busy_now = rmw_hold | core_now | drn_bank_q | side_now;
 
@@ -200,7 +200,6 @@ module ldsp_dtcm (
                       (dma_gnt_q || (!dma_read_blocked && !(|(dma_part_mask & core_reserved_q))));
   assign dt_scr_gnt = scr_dt_req && !scr_blocked &&
                       !(|(scr_mask & (busy_now | (axi_dt_req ? dma_mask : {BANKS{1'b0}}))));
-
 
   // NEXT-CYCLE REQUESTS
   // A requester granted in this cycle may show a new request in the next one,
