@@ -68,6 +68,7 @@ module ldsp_dma_tb;
   logic core_req = 1'b0;
   logic [15:0] core_bank = '0;
   logic [159:0] core_row = '0;
+  logic core_win;
   logic core_req_e1 = 1'b0;
   logic [15:0] core_bank_e1 = '0;
   logic pt_poison_ev;
@@ -182,7 +183,7 @@ module ldsp_dma_tb;
       .rst_n           (rst_n),
       .ls_core_req_r   (core_req),
       .ls_core_bank_r  (core_bank),
-      .dt_core_win_r   (),
+      .dt_core_win_r   (core_win),
       .ls_core_req_e1  (core_req_e1),
       .ls_core_bank_e1 (core_bank_e1),
       .ls_core_row_e1  (core_row),
@@ -245,9 +246,10 @@ module ldsp_dma_tb;
   endfunction
 
   // Fetch and core reads compete for the TCM banks at random. A core read asks for its
-  // banks a cycle before it reads them, as the load-store unit does from R.
+  // banks a cycle before it reads them, as the load-store unit does from R, and reads
+  // them only when it won.
   always @(posedge clk) begin
-    core_req_e1  <= core_req;
+    core_req_e1  <= core_req && core_win;
     core_bank_e1 <= core_bank;
   end
 
