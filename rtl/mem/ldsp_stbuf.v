@@ -179,11 +179,13 @@ module ldsp_stbuf (
   endgenerate
 
   reg [META_CODE_W-1:0] meta_next[0:ENTRIES-1];
+  integer next_entry;
 
   always @* begin
-    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-      meta_next[entry] = (entry_written[entry] ? {alloc_check, alloc_meta} : meta_q[entry]) ^
-          meta_flip[entry*META_CODE_W+:META_CODE_W];
+    for (next_entry = 0; next_entry < ENTRIES; next_entry = next_entry + 1) begin
+      meta_next[next_entry] = (entry_written[next_entry] ? {alloc_check, alloc_meta} :
+                               meta_q[next_entry]) ^
+          meta_flip[next_entry*META_CODE_W+:META_CODE_W];
     end
   end
 
@@ -468,14 +470,15 @@ module ldsp_stbuf (
 
   // ENTRIES IN THE NEXT CYCLE
   // A squash empties E1, so these leave it out.
-  wire [  PTR_W-1:0] tail_step = tail_ptr + {{INDEX_W{1'b0}}, alloc};
-  reg  [ENTRIES-1:0] live_next;
+  wire [PTR_W-1:0] tail_step = tail_ptr + {{INDEX_W{1'b0}}, alloc};
+  reg [ENTRIES-1:0] live_next;
+  integer live_entry;
 
   always @* begin
     live_next = valid;
-    for (i = 0; i < ENTRIES; i = i + 1) begin
-      if (alloc && tail_index == i[INDEX_W-1:0]) live_next[i] = 1'b1;
-      if (drained && head_index == i[INDEX_W-1:0]) live_next[i] = 1'b0;
+    for (live_entry = 0; live_entry < ENTRIES; live_entry = live_entry + 1) begin
+      if (alloc && tail_index == live_entry[INDEX_W-1:0]) live_next[live_entry] = 1'b1;
+      if (drained && head_index == live_entry[INDEX_W-1:0]) live_next[live_entry] = 1'b0;
     end
   end
 
