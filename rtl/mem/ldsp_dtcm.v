@@ -158,6 +158,7 @@ module ldsp_dtcm (
   reg rep_gnt_q;
   reg ij_gnt_q;
   reg dma_gnt_q;
+  reg [BANKS-1:0] core_claim_q;  // banks given to the access entering E1
   reg [BANKS-1:0] core_reserved_q;
   reg [BANKS-1:0] dfix_gnt_q;
   reg [BANKS-1:0] sfix_gnt_q;
@@ -194,7 +195,8 @@ module ldsp_dtcm (
   // the decision, so no request that was seen loses to it and the port keeps
   // one beat per cycle. A late partial DMA write stays off the banks of a core
   // access that lost the decision, and the scrubber off those of a DMA beat.
-  wire [BANKS-1:0] busy_now = rmw_hold | core_now | drn_bank_q | side_now;
+  // Banks granted to an R access that then stayed in R count as busy too.
+  wire [BANKS-1:0] busy_now = rmw_hold | core_now | core_claim_q | drn_bank_q | side_now;
 
   assign dt_dma_gnt = axi_dt_req && !(|(dma_mask & busy_now)) &&
                       (dma_gnt_q || (!dma_read_blocked && !(|(dma_part_mask & core_reserved_q))));
@@ -261,6 +263,7 @@ module ldsp_dtcm (
       rep_gnt_q <= 1'b0;
       ij_gnt_q <= 1'b0;
       dma_gnt_q <= 1'b0;
+      core_claim_q <= {BANKS{1'b0}};
       core_reserved_q <= {BANKS{1'b0}};
       dfix_gnt_q <= {BANKS{1'b0}};
       sfix_gnt_q <= {BANKS{1'b0}};
@@ -270,6 +273,7 @@ module ldsp_dtcm (
       rep_gnt_q <= rep_win;
       ij_gnt_q <= ij_win;
       dma_gnt_q <= dma_win_any;
+      core_claim_q <= core_win ? ls_core_bank_r : {BANKS{1'b0}};
       core_reserved_q <= core_reserved;
       dfix_gnt_q <= dfix_win;
       sfix_gnt_q <= sfix_win;
