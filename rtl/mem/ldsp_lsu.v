@@ -25,7 +25,13 @@ module ldsp_lsu (
     input        cm_commit_c,
 
     // PIPELINE CONTROL
+    // Voted copies of one hold flop, one per consuming unit
     output ls_hold_e1,
+    output ls_hold_e1_issue,
+    output ls_hold_e1_scalar,
+    output ls_hold_e1_vmac,
+    output ls_hold_e1_valu,
+    output ls_hold_e1_errctl,
 
     // POINTER RESULT
     output        ls_ptr_we_e1,
@@ -70,6 +76,9 @@ module ldsp_lsu (
     output [ 31:0] ls_st_be_c,
 
     // CORE ACCESS
+    output         ls_core_req_r,
+    output [ 15:0] ls_core_bank_r,
+    input          dt_core_win_r,
     output         ls_core_req_e1,
     output [ 15:0] ls_core_bank_e1,
     output [159:0] ls_core_row_e1,
@@ -77,6 +86,9 @@ module ldsp_lsu (
     input  [623:0] dt_rdata_e2,
 
     // DRAIN
+    output         ls_drn_next_req,
+    output [ 15:0] ls_drn_next_bank,
+    output [ 15:0] ls_drn_next_part,
     output         ls_drn_req,
     output         ls_drn_urgent,
     output [ 15:0] ls_drn_bank,
@@ -280,7 +292,12 @@ module ldsp_lsu (
   reg ls_e1_fields_par_q;
   reg ls_e1_overlap_par_q;
   wire [ENTRIES-1:0] overlap_r;
-  wire advance_e1 = !ls_hold_e1;
+  wire hold_e1;
+  wire advance_e1 = !hold_e1;
+
+  // The valid bit is inside the stage parity, so a squash of a held access
+  // flips the parity bit with it.
+  wire v_e1_next = cm_squash ? 1'b0 : advance_e1 ? dec_ls_v_r && iss_issue_r : ls_v_e1;
 
   // The E1 access fields carry parity from R, checked when the access leaves E1.
   // The pointer is registered twice and compared instead, to keep the parity tree
@@ -314,9 +331,16 @@ module ldsp_lsu (
       ls_overlap_e1 <= {ENTRIES{1'b0}};
       ls_e1_fields_par_q <= 1'b0;
       ls_e1_overlap_par_q <= 1'b0;
+      ls_syl_e1 <= {FIELD_W{1'b0}};
+      ls_e1_par_q <= 1'b0;
     end else begin
-      if (cm_squash) ls_v_e1 <= 1'b0;
-      else if (advance_e1) ls_v_e1 <= dec_ls_v_r && iss_issue_r;
+      ls_v_e1 <= v_e1_next;
+      if (advance_e1) begin
+        ls_syl_e1   <= syl_r;
+        ls_e1_par_q <= ^{v_e1_next, syl_r};
+      end else begin
+        ls_e1_par_q <= ls_e1_par_q ^ par_flip_e1 ^ ls_v_e1 ^ v_e1_next;
+      end
       if (advance_e1) begin
         ls_exc_e1_q <= exc_r;
         ls_go_e1_q <= go_r;
@@ -332,8 +356,6 @@ module ldsp_lsu (
 
   always @(posedge clk) begin
     if (advance_e1) begin
-      ls_syl_e1 <= syl_r;
-      ls_e1_par_q <= ^{dec_ls_v_r && iss_issue_r, syl_r};
       ls_addr_e1 <= addr_r[ADDR_W-1:0];
       ls_ptr_e1 <= ptr_r;
       ls_ptr_copy_e1 <= ~ptr_r;
@@ -343,8 +365,6 @@ module ldsp_lsu (
       ls_lanes_e1 <= lanes_r;
       ls_next_row_e1 <= next_row_r;
       ls_wrap_e1 <= wrap_r;
-    end else begin
-      ls_e1_par_q <= ls_e1_par_q ^ par_flip_e1;
     end
   end
 
@@ -385,17 +405,76 @@ module ldsp_lsu (
     end
   endgenerate
 
-  // HOLD AND BANK REQUEST
-  wire stbuf_full;
-  wire stbuf_overlap;
-  wire needs_read_e1 = ls_v_e1 && ls_read_e1_q;
-  wire overlap_block_e1 = needs_read_e1 && stbuf_overlap;
-  wire full_block_e1 = ls_v_e1 && ls_alloc_e1_q && stbuf_full;
-  wire blocked_e1 = overlap_block_e1 || full_block_e1;
+  // ACCESS IN E1 NEXT CYCLE
+  // The held access stays, and otherwise the one in R enters. The bank request
+  // does not wait for the issue decision, so a bundle that stays in R may be
+  // granted banks that it does not use. Only the hold waits for issue. A squash
+  // empties R and E1, so it withdraws the request, which also keeps a halted
+  // core off the banks that its drains need.
+  wire stbuf_full_next;
+  wire [ENTRIES-1:0] stbuf_live_next;
+  wire next_v = hold_e1 ? ls_v_e1 : dec_ls_v_r && iss_issue_r;
+  wire next_read = hold_e1 ? ls_read_e1_q : dec_ls_v_r && read_go_r;
+  wire next_alloc = hold_e1 ? ls_alloc_e1_q : alloc_go_r;
+  wire [ENTRIES-1:0] next_overlap = hold_e1 ? ls_overlap_e1 : overlap_r;
+  wire overlap_block_next = next_read && |(next_overlap & stbuf_live_next);
+  wire full_block_next = next_alloc && stbuf_full_next;
+  wire next_blocked = overlap_block_next || full_block_next;
+  wire hold_next = next_v && !cm_squash && (next_blocked || (next_read && !dt_core_win_r));
 
-  assign ls_core_req_e1 = needs_read_e1 && !blocked_e1;
+  assign ls_core_req_r  = next_read && !next_blocked && !cm_squash;
+  assign ls_core_bank_r = hold_e1 ? ls_bank_set_e1 : read_r;
+
+  // HOLD COPIES
+  ldsp_tmr_reg u_hold_lsu (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (hold_next),
+      .q_o  (hold_e1)
+  );
+
+  ldsp_tmr_reg u_hold_issue (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (hold_next),
+      .q_o  (ls_hold_e1_issue)
+  );
+
+  ldsp_tmr_reg u_hold_scalar (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (hold_next),
+      .q_o  (ls_hold_e1_scalar)
+  );
+
+  ldsp_tmr_reg u_hold_vmac (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (hold_next),
+      .q_o  (ls_hold_e1_vmac)
+  );
+
+  ldsp_tmr_reg u_hold_valu (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (hold_next),
+      .q_o  (ls_hold_e1_valu)
+  );
+
+  ldsp_tmr_reg u_hold_errctl (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (hold_next),
+      .q_o  (ls_hold_e1_errctl)
+  );
+
+  assign ls_hold_e1 = hold_e1;
+
+  // BANK ACCESS IN E1
+  wire needs_read_e1 = ls_v_e1 && ls_read_e1_q;
+
+  assign ls_core_req_e1  = needs_read_e1 && !hold_e1;
   assign ls_core_bank_e1 = ls_bank_set_e1;
-  assign ls_hold_e1 = blocked_e1 || (ls_core_req_e1 && !dt_core_gnt_e1);
 
   generate
     for (g = 0; g < BANKS; g = g + 1) begin : g_row
@@ -408,40 +487,46 @@ module ldsp_lsu (
   wire alloc_e1 = ls_v_e1 && ls_alloc_e1_q && advance_e1 && !cm_squash;
 
   ldsp_stbuf u_stbuf (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .alloc_i        (alloc_e1),
-      .alloc_word_i   (word_e1),
-      .alloc_count_i  (ls_count_e1),
-      .alloc_first_i  (ls_first_mask_e1),
-      .alloc_last_i   (ls_last_mask_e1),
-      .alloc_code_i   (code_e1),
-      .full_o         (stbuf_full),
-      .check_word_i   (word_r),
-      .check_count_i  (count_r),
-      .pending_i      (ls_v_e1 && ls_alloc_e1_q),
-      .pending_word_i (word_e1),
-      .pending_count_i(ls_count_e1),
-      .overlap_o      (overlap_r),
-      .hold_overlap_i (ls_overlap_e1),
-      .hold_blocked_o (stbuf_overlap),
-      .commit_i       (ls_st_commit),
-      .squash_i       (cm_squash),
-      .ls_drn_req     (ls_drn_req),
-      .ls_drn_urgent  (ls_drn_urgent),
-      .ls_drn_bank    (ls_drn_bank),
-      .ls_drn_row     (ls_drn_row),
-      .ls_drn_code    (ls_drn_code),
-      .ls_drn_part    (ls_drn_part),
-      .ls_drn_bmask   (ls_drn_bmask),
-      .dt_drn_gnt     (dt_drn_gnt),
-      .ij_fire_i      (ij_sb_fire),
-      .ij_index_i     (ij_index),
-      .ij_mask_i      (ij_mask),
-      .err_ev_o       (ls_sb_err_ev),
-      .err_ue_o       (ls_sb_err_ue),
-      .err_syn_o      (ls_sb_err_syn),
-      .err_idx_o      (ls_sb_err_idx)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .alloc_i         (alloc_e1),
+      .alloc_word_i    (word_e1),
+      .alloc_count_i   (ls_count_e1),
+      .alloc_first_i   (ls_first_mask_e1),
+      .alloc_last_i    (ls_last_mask_e1),
+      .alloc_code_i    (code_e1),
+      // E1 checks the buffer space of the next cycle instead.
+      /* verilator lint_off PINCONNECTEMPTY */
+      .full_o          (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .check_word_i    (word_r),
+      .check_count_i   (count_r),
+      .pending_i       (ls_v_e1 && ls_alloc_e1_q),
+      .pending_word_i  (word_e1),
+      .pending_count_i (ls_count_e1),
+      .overlap_o       (overlap_r),
+      .live_next_o     (stbuf_live_next),
+      .full_next_o     (stbuf_full_next),
+      .commit_i        (ls_st_commit),
+      .squash_i        (cm_squash),
+      .ls_drn_next_req (ls_drn_next_req),
+      .ls_drn_next_bank(ls_drn_next_bank),
+      .ls_drn_next_part(ls_drn_next_part),
+      .ls_drn_req      (ls_drn_req),
+      .ls_drn_urgent   (ls_drn_urgent),
+      .ls_drn_bank     (ls_drn_bank),
+      .ls_drn_row      (ls_drn_row),
+      .ls_drn_code     (ls_drn_code),
+      .ls_drn_part     (ls_drn_part),
+      .ls_drn_bmask    (ls_drn_bmask),
+      .dt_drn_gnt      (dt_drn_gnt),
+      .ij_fire_i       (ij_sb_fire),
+      .ij_index_i      (ij_index),
+      .ij_mask_i       (ij_mask),
+      .err_ev_o        (ls_sb_err_ev),
+      .err_ue_o        (ls_sb_err_ue),
+      .err_syn_o       (ls_sb_err_syn),
+      .err_idx_o       (ls_sb_err_idx)
   );
 
   // E1 POINTER
@@ -479,10 +564,10 @@ module ldsp_lsu (
     ls_next_row_e1,
     ls_wrap_e1
   };
-  wire par_bad_e1 = ls_v_e1 && ((^{ls_v_e1, ls_syl_e1} != (ls_e1_par_q ^ par_flip_e1)) ||
-                                fields_par_e1 != ls_e1_fields_par_q ||
-                                ls_ptr_e1 != ~ls_ptr_copy_e1 ||
-                                ^ls_overlap_e1 != ls_e1_overlap_par_q);
+  wire par_bad_e1 = ^{ls_v_e1, ls_syl_e1} != (ls_e1_par_q ^ par_flip_e1) ||
+                    (ls_v_e1 && (fields_par_e1 != ls_e1_fields_par_q ||
+                                 ls_ptr_e1 != ~ls_ptr_copy_e1 ||
+                                 ^ls_overlap_e1 != ls_e1_overlap_par_q));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -491,25 +576,29 @@ module ldsp_lsu (
       ls_ptr_we_e2_q <= 1'b0;
       ls_read_e2 <= {BANKS{1'b0}};
       ls_par_bad_e2 <= 1'b0;
+      ls_op_e2 <= 4'd0;
+      ls_rt_e2 <= 5'd0;
+      ls_ptr_idx_e2_q <= 5'd0;
+      ls_e2_par_q <= 1'b0;
     end else begin
+      ls_op_e2 <= op_e1;
+      ls_rt_e2 <= rt_e1;
+      ls_ptr_idx_e2_q <= rb_e1;
+      ls_e2_par_q <= ^{take_e2, op_e1, rt_e1, take_e2 && ptr_we_e1, rb_e1};
       ls_v_e2 <= take_e2;
       ls_exc_e2 <= take_e2 && exc_e1;
       ls_ptr_we_e2_q <= take_e2 && ptr_we_e1;
-      ls_read_e2 <= take_e2 && needs_read_e1 ? ls_bank_set_e1 : {BANKS{1'b0}};
-      ls_par_bad_e2 <= take_e2 && par_bad_e1;
+      ls_read_e2 <= take_e2 && dt_core_gnt_e1 ? ls_bank_set_e1 : {BANKS{1'b0}};
+      ls_par_bad_e2 <= advance_e1 && !cm_squash && par_bad_e1;
     end
   end
 
   always @(posedge clk) begin
     if (take_e2) begin
-      ls_op_e2 <= op_e1;
-      ls_rt_e2 <= rt_e1;
-      ls_ptr_idx_e2_q <= rb_e1;
       ls_ptr_data_e2_q <= ls_ptr_e1;
       ls_addr_e2 <= ls_addr_e1;
       ls_st_data_e2 <= vector_e1 ? iss_vop_e1[PORT_DATA*VLEN+:VLEN] :
                                    {{(VLEN - XLEN) {1'b0}}, iss_sop_e1[PORT_DATA*XLEN+:XLEN]};
-      ls_e2_par_q <= ^{op_e1, rt_e1, ptr_we_e1, rb_e1};
     end
   end
 
@@ -564,7 +653,7 @@ module ldsp_lsu (
   reg ls_par_bad_e3;
   wire take_e3 = ls_v_e2 && !cm_squash;
   wire control_par_e2 = ^{ls_op_e2, ls_rt_e2, ls_ptr_we_e2_q, ls_ptr_idx_e2_q};
-  wire par_bad_e2 = ls_v_e2 && control_par_e2 != (ls_e2_par_q ^ par_flip_e2);
+  wire par_bad_e2 = ^{ls_v_e2, control_par_e2} != (ls_e2_par_q ^ par_flip_e2);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -573,24 +662,28 @@ module ldsp_lsu (
       ls_ptr_we_e3_q <= 1'b0;
       ls_read_e3 <= {BANKS{1'b0}};
       ls_par_bad_e3 <= 1'b0;
+      ls_op_e3 <= 4'd0;
+      ls_rt_e3 <= 5'd0;
+      ls_ptr_idx_e3_q <= 5'd0;
+      ls_e3_par_q <= 1'b0;
     end else begin
+      ls_op_e3 <= ls_op_e2;
+      ls_rt_e3 <= ls_rt_e2;
+      ls_ptr_idx_e3_q <= ls_ptr_idx_e2_q;
+      ls_e3_par_q <= ^{take_e3, ls_op_e2, ls_rt_e2, take_e3 && ls_ptr_we_e2_q, ls_ptr_idx_e2_q};
       ls_v_e3 <= take_e3;
       ls_exc_e3 <= take_e3 && ls_exc_e2;
       ls_ptr_we_e3_q <= take_e3 && ls_ptr_we_e2_q;
       ls_read_e3 <= take_e3 ? ls_read_e2 : {BANKS{1'b0}};
-      ls_par_bad_e3 <= take_e3 && (ls_par_bad_e2 || par_bad_e2);
+      ls_par_bad_e3 <= !cm_squash && (ls_par_bad_e2 || par_bad_e2);
     end
   end
 
   always @(posedge clk) begin
     if (take_e3) begin
-      ls_op_e3 <= ls_op_e2;
-      ls_rt_e3 <= ls_rt_e2;
-      ls_ptr_idx_e3_q <= ls_ptr_idx_e2_q;
       ls_ptr_data_e3_q <= ls_ptr_data_e2_q;
       ls_addr_e3 <= ls_addr_e2;
       ls_st_data_e3 <= ls_st_data_e2;
-      ls_e3_par_q <= control_par_e2;
     end
     if (take_e3 && ls_read_e2 != {BANKS{1'b0}}) begin
       ls_raw_e3 <= dt_rdata_e2;
@@ -648,7 +741,7 @@ module ldsp_lsu (
   reg ls_par_bad_c;
   wire take_c = ls_v_e3 && !cm_squash;
   wire control_par_e3 = ^{ls_op_e3, ls_rt_e3, ls_ptr_we_e3_q, ls_ptr_idx_e3_q};
-  wire par_bad_e3 = ls_v_e3 && control_par_e3 != (ls_e3_par_q ^ par_flip_e3);
+  wire par_bad_e3 = ^{ls_v_e3, control_par_e3} != (ls_e3_par_q ^ par_flip_e3);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -658,21 +751,26 @@ module ldsp_lsu (
       ls_derr_ce_c_q <= 1'b0;
       ls_derr_ue_c_q <= 1'b0;
       ls_par_bad_c <= 1'b0;
+      ls_op_c <= 4'd0;
+      ls_rt_c <= 5'd0;
+      ls_ptr_idx_c_q <= 5'd0;
+      ls_c_par_q <= 1'b0;
     end else begin
+      ls_op_c <= ls_op_e3;
+      ls_rt_c <= ls_rt_e3;
+      ls_ptr_idx_c_q <= ls_ptr_idx_e3_q;
+      ls_c_par_q <= ^{take_c, ls_op_e3, ls_rt_e3, take_c && ls_ptr_we_e3_q, ls_ptr_idx_e3_q};
       ls_v_c <= take_c;
       ls_exc_c <= take_c && ls_exc_e3;
       ls_ptr_we_c_q <= take_c && ls_ptr_we_e3_q;
       ls_derr_ce_c_q <= take_c && derr_ce_e3;
       ls_derr_ue_c_q <= take_c && derr_ue_e3;
-      ls_par_bad_c <= take_c && (ls_par_bad_e3 || par_bad_e3);
+      ls_par_bad_c <= !cm_squash && (ls_par_bad_e3 || par_bad_e3);
     end
   end
 
   always @(posedge clk) begin
     if (take_c) begin
-      ls_op_c <= ls_op_e3;
-      ls_rt_c <= ls_rt_e3;
-      ls_ptr_idx_c_q <= ls_ptr_idx_e3_q;
       ls_ptr_data_c_q <= ls_ptr_data_e3_q;
       ls_addr_c <= ls_addr_e3;
       ls_st_data_c_q <= ls_st_data_e3;
@@ -680,7 +778,6 @@ module ldsp_lsu (
       ls_vector_c <= vector_e3;
       ls_derr_addr_c_q <= derr_addr_e3;
       ls_derr_syn_c_q <= derr_syn_e3;
-      ls_c_par_q <= control_par_e3;
     end
   end
 
@@ -713,8 +810,8 @@ module ldsp_lsu (
                                                 size_c == SIZE_HALF ? 4'h3 : 4'h1};
 
   // PARITY CHECK
-  wire control_par_c = ^{ls_op_c, ls_rt_c, ls_ptr_we_c_q, ls_ptr_idx_c_q};
-  wire par_bad_now_c = ls_v_c && control_par_c != (ls_c_par_q ^ par_flip_c);
+  wire control_par_c = ^{ls_v_c, ls_op_c, ls_rt_c, ls_ptr_we_c_q, ls_ptr_idx_c_q};
+  wire par_bad_now_c = control_par_c != (ls_c_par_q ^ par_flip_c);
 
   assign ls_par_err_c = ls_par_bad_c || par_bad_now_c;
 
