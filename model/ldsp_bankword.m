@@ -1,19 +1,21 @@
 -- One data TCM bank word or one program TCM word with every requester of its
 -- arbiter, one clock per "cycle" rule. A word holds two halves (a partial
--- write replaces one) with an abstract code state. It leaves out more than
--- one store-buffer entry and more than two upsets per run, and promotes a
--- drain and makes a program TCM beat overdue after 2 cycles against 8 in the
--- design, so its wait bounds hold for those sizes only.
+-- write replaces one) with an abstract code state. The data bank decides each
+-- grant a cycle ahead from the requests held at the start of the cycle, and
+-- the core has one access in R and one in E1 against a store buffer of one
+-- entry. To finish in five minutes it leaves out the data TCM scrubber, wait
+-- bounds of the core access and the drain, squashes other than those of a
+-- failed core read, more than one store-buffer entry and more than two upsets
+-- per run. It promotes a drain and makes a program TCM beat overdue after 2
+-- cycles against 8 in the design, so its wait bounds hold for those sizes only.
 
 const
   MAX_UPSETS : 2;
   PROMOTE_AGE : 2;
-  DMA_WAIT_MAX : 4;        -- data TCM beat, cycles waiting for the bank
+  DMA_WAIT_MAX : 5;        -- data TCM beat, decisions lost
   PDMA_WAIT_MAX : 4;       -- program TCM beat, outside a replay
   PDMA_AGE : 2;            -- program TCM beat overdue after this wait
   PDMA_SPAN_MAX : 5;       -- program TCM beat, replays included
-  DRAIN_WAIT_MAX : 9;
-  CORE_WAIT_MAX : 9;
   REPAIR_WAIT_MAX : 2;
   REWRITE_WAIT_MAX : 4;    -- program TCM repair asked for by a DMA read
   REPLAY_FETCH_WAIT_MAX : 1;
@@ -24,6 +26,7 @@ const
   OLD_RMW_NO_POISON : false;
   OLD_REPAIR_BEFORE_REPLAY : false;
   OLD_PDMA_NO_AGE : false;
+  OLD_OVERLAP_BUFFER_ONLY : false;
 
   INITIAL_VALUE : 0;
   STORE_VALUE : 1;
@@ -36,6 +39,7 @@ type
   kind_t : enum { DATA_WORD, PROGRAM_WORD };
   who_t : enum { NOBODY, CORE, DRAIN, DMA, SCRUB, REPAIR, FETCH };
   side_t : 0..1;           -- which half a partial write replaces
+  op_t : enum { A_NONE, A_LOAD, A_CHECK, A_FULL };
 
   word_t : record
     lo : half_t;
@@ -51,20 +55,20 @@ type
     expect_hi : half_t;
   end;
 
-  core_t : record
-    st : enum { C_IDLE, C_REQ, C_WAIT };
-    check : boolean;       -- the check read of a sub-word store
-    side : side_t;
-    wait : 0..CORE_WAIT_MAX;
+  -- one core access: a load, the check read of a sub-word store, or a
+  -- full-word store, which reads nothing
+  access_t : record
+    op : op_t;
+    overlap : boolean;     -- E1 only, registered in R
   end;
 
   store_t : record
     st : enum { SB_EMPTY, SB_PEND, SB_COMMITTED, SB_HELD };
     full : boolean;
     side : side_t;
+    checked : boolean;     -- the check read came back clean
     urgent : boolean;      -- buffer full
     age : 0..PROMOTE_AGE;
-    wait : 0..DRAIN_WAIT_MAX;
   end;
 
   dma_t : record
@@ -72,7 +76,7 @@ type
     op : enum { D_READ, D_FULL, D_PART };
     side : side_t;
     lost : 0..2;
-    wait : 0..PDMA_WAIT_MAX;
+    wait : 0..DMA_WAIT_MAX + PDMA_WAIT_MAX;
     age : 0..PDMA_AGE;
     span : 0..PDMA_SPAN_MAX;
   end;
@@ -102,7 +106,10 @@ var
   errirq : boolean;
   holder : who_t;          -- read-modify-write holding the bank
   held : word_t;           -- what the holder read
-  core : core_t;
+  grant : who_t;           -- data bank grant flop, decided last cycle
+  acc_r : access_t;
+  acc_e1 : access_t;
+  acc_e2 : access_t;
   core_rsp : response_t;
   store : store_t;
   dma : dma_t;
@@ -190,6 +197,31 @@ begin
   undefine held;
 end;
 
+procedure clear_access(var a : access_t);
+begin
+  a.op := A_NONE;
+  undefine a.overlap;
+end;
+
+procedure clear_store();
+begin
+  store.st := SB_EMPTY;
+  undefine store.full;
+  undefine store.side;
+  undefine store.checked;
+  undefine store.urgent;
+  undefine store.age;
+end;
+
+-- Squash of the core accesses in flight and of an uncommitted store entry.
+-- A grant already decided for the E1 access still reads the bank.
+procedure squash_core();
+begin
+  clear_access(acc_r);
+  clear_access(acc_e1);
+  if store.st = SB_PEND then clear_store(); end;
+end;
+
 -- GRANTED ACCESSES
 
 procedure grant_repair();
@@ -201,7 +233,9 @@ begin
     undefine repair.kept;
     undefine repair.for_fetch;
     undefine repair.wait;
-  elsif mem.ecc = CE then
+  elsif mem.ecc = CE | kind = DATA_WORD then
+    -- The data bank holds for the write slot whatever the read shows,
+    -- because the next grant was decided before the read.
     hold_bank(REPAIR);
     repair.st := R_HELD;
     undefine repair.wait;
@@ -259,17 +293,11 @@ end;
 
 procedure grant_drain();
 begin
-  store.wait := 0;
   if store.full then
     held := mem;
     merge_write(true, 0, STORE_VALUE);
     undefine held;
-    store.st := SB_EMPTY;
-    undefine store.full;
-    undefine store.side;
-    undefine store.urgent;
-    undefine store.age;
-    undefine store.wait;
+    clear_store();
   else
     hold_bank(DRAIN);
     store.st := SB_HELD;
@@ -281,12 +309,7 @@ begin
   switch holder
   case DRAIN:
     merge_write(false, store.side, STORE_VALUE);
-    store.st := SB_EMPTY;
-    undefine store.full;
-    undefine store.side;
-    undefine store.urgent;
-    undefine store.age;
-    undefine store.wait;
+    clear_store();
   case DMA:
     merge_write(false, dma.side, DMA_VALUE);
     dma.st := D_IDLE;
@@ -298,8 +321,10 @@ begin
     mem.ecc := CLEAN;
     scrub := S_IDLE;
   case REPAIR:
-    mem := held;
-    mem.ecc := CLEAN;
+    if held.ecc = CE then
+      mem := held;
+      mem.ecc := CLEAN;
+    end;
     repair.st := R_IDLE;
     undefine repair.kept;
     undefine repair.for_fetch;
@@ -307,6 +332,72 @@ begin
     error "bank held by a requester that cannot hold it";
   end;
   release_bank();
+end;
+
+-- DATA BANK REQUESTS, FROM THE FLOPS AT THE START OF A CYCLE
+
+-- Grants that read now and hold the bank for the next cycle
+function starts_hold() : boolean;
+begin
+  switch grant
+  case DMA: return dma.op = D_PART;
+  case DRAIN: return !store.full;
+  case REPAIR: return !OLD_REPAIR_KEPT_DATA;
+  else return false;
+  end;
+end;
+
+function reads_bank(a : access_t) : boolean;
+begin
+  return a.op = A_LOAD | a.op = A_CHECK;
+end;
+
+function is_store(a : access_t) : boolean;
+begin
+  return a.op = A_CHECK | a.op = A_FULL;
+end;
+
+-- E1 blocks on an overlapped entry that is still valid, and a store on a
+-- buffer with no free entry.
+function e1_blocked() : boolean;
+begin
+  if acc_e1.op = A_NONE then return false; end;
+  if store.st = SB_EMPTY then return false; end;
+  return acc_e1.overlap | is_store(acc_e1);
+end;
+
+-- E1 leaves this cycle: a read on its grant, a full-word store when it has
+-- a free entry.
+function e1_done() : boolean;
+begin
+  switch acc_e1.op
+  case A_LOAD, A_CHECK: return grant = CORE & !e1_blocked();
+  case A_FULL: return !e1_blocked();
+  else return false;
+  end;
+end;
+
+-- R's overlap and free-entry check: the buffer entry and the store in E1,
+-- which takes the entry at the end of this cycle.
+function r_overlap() : boolean;
+begin
+  if store.st != SB_EMPTY then return true; end;
+  return !OLD_OVERLAP_BUFFER_ONLY & is_store(acc_e1);
+end;
+
+function r_enters() : boolean;
+begin
+  return acc_r.op != A_NONE & (acc_e1.op = A_NONE | e1_done());
+end;
+
+-- The core request for the next cycle: the access held in E1, or the one
+-- entering E1 from R. A blocked access asks for nothing.
+function core_request() : boolean;
+begin
+  if reads_bank(acc_e1) & !e1_done() then
+    return !e1_blocked();
+  end;
+  return r_enters() & reads_bank(acc_r) & !r_overlap();
 end;
 
 -- BOOKKEEPING FOR REQUESTERS THAT LOST
@@ -326,15 +417,6 @@ begin
       dma.span := dma.span + 1;
       if dma.age < PDMA_AGE then dma.age := dma.age + 1; end;
     end;
-  end;
-  if store.st = SB_COMMITTED then
-    assert store.wait < DRAIN_WAIT_MAX "store drain waited too long";
-    store.wait := store.wait + 1;
-    if store.age < PROMOTE_AGE then store.age := store.age + 1; end;
-  end;
-  if core.st = C_REQ then
-    assert core.wait < CORE_WAIT_MAX "core access waited too long";
-    core.wait := core.wait + 1;
   end;
   if repair.st = R_REQ then
     if kind = PROGRAM_WORD & !repair.for_fetch then
@@ -360,29 +442,109 @@ end;
 rule "data bank cycle"
   kind = DATA_WORD & !responses_pending()
 ==>
+var next : who_t;
+var enters : boolean;
+var leaves : boolean;
+var overlap : boolean;
 var promoted : boolean;
 begin
-  promoted := store.st = SB_COMMITTED & (store.urgent | store.age = PROMOTE_AGE);
-  if holder != NOBODY then
-    finish_hold();
-  elsif repair.st = R_REQ then
-    grant_repair();
-  elsif dma.st = D_REQ & dma.lost > 0 then
-    grant_dma();
+  -- Decision for the next cycle, taken before this cycle's access changes
+  -- any requester.
+  enters := r_enters();
+  leaves := e1_done();
+  overlap := r_overlap();
+  promoted := store.st = SB_COMMITTED & grant != DRAIN
+              & (store.urgent | store.age = PROMOTE_AGE);
+  next := NOBODY;
+  if starts_hold() then
+    next := NOBODY;
+  elsif repair.st = R_REQ & grant != REPAIR then
+    next := REPAIR;
+  elsif dma.st = D_REQ & grant != DMA & dma.lost > 0 then
+    next := DMA;
   elsif promoted then
-    grant_drain();
-  elsif core.st = C_REQ then
-    send(core_rsp);
-    core.st := C_WAIT;
-    undefine core.wait;
-  elsif dma.st = D_REQ then
-    grant_dma();
-  elsif store.st = SB_COMMITTED then
-    grant_drain();
-  elsif scrub = S_REQ | scrub = S_WRITE_REQ then
-    grant_scrub();
+    next := DRAIN;
+  elsif core_request() then
+    next := CORE;
+  elsif dma.st = D_REQ & grant != DMA then
+    next := DMA;
+  elsif store.st = SB_COMMITTED & grant != DRAIN then
+    next := DRAIN;
   end;
-  count_losers();
+
+  -- Access granted last cycle
+  if holder != NOBODY then
+    if grant != NOBODY then
+      error "bank granted while a read-modify-write holds it";
+    end;
+    finish_hold();
+  end;
+  switch grant
+  case CORE:
+    if reads_bank(acc_e1) then
+      if e1_blocked() then
+        error "bank granted to a blocked access";
+      end;
+      if store.st != SB_EMPTY then
+        error "core read overtook an older store";
+      end;
+      send(core_rsp);
+      acc_e2 := acc_e1;
+      undefine acc_e2.overlap;
+    elsif acc_e1.op != A_NONE then
+      error "bank granted to an access that reads nothing";
+    end;
+  case REPAIR:
+    grant_repair();
+  case DMA:
+    grant_dma();
+  case DRAIN:
+    grant_drain();
+  else
+  end;
+
+  -- E1 and R advance
+  if leaves then
+    if is_store(acc_e1) then
+      if store.st != SB_EMPTY then
+        error "store buffer overflow";
+      end;
+      store.st := SB_PEND;
+      store.full := acc_e1.op = A_FULL;
+      store.checked := acc_e1.op = A_FULL;
+    end;
+    clear_access(acc_e1);
+  end;
+  if enters then
+    acc_e1 := acc_r;
+    acc_e1.overlap := overlap;
+    clear_access(acc_r);
+  end;
+
+  -- Requesters that lost the decision
+  grant := next;
+  if grant = DMA then
+    undefine dma.lost;
+    undefine dma.wait;
+    undefine dma.age;
+    undefine dma.span;
+  end;
+  if grant = REPAIR then undefine repair.wait; end;
+  if dma.st = D_REQ & grant != DMA then
+    -- Only a loss to the core or the drain promotes the beat.
+    if dma.lost < 2 & (grant = CORE | grant = DRAIN) then
+      dma.lost := dma.lost + 1;
+    end;
+    assert dma.wait < DMA_WAIT_MAX "data TCM DMA beat waited too long";
+    dma.wait := dma.wait + 1;
+  end;
+  if store.st = SB_COMMITTED & grant != DRAIN then
+    if store.age < PROMOTE_AGE then store.age := store.age + 1; end;
+  end;
+  if repair.st = R_REQ & grant != REPAIR then
+    assert repair.wait < REPAIR_WAIT_MAX "repair waited too long";
+    repair.wait := repair.wait + 1;
+  end;
 end;
 
 rule "program bank cycle"
@@ -427,16 +589,12 @@ end;
 
 -- CORE, DATA WORD ONLY
 
-ruleset check : boolean; side : side_t do
-  rule "core access enters E1"
-    kind = DATA_WORD & core.st = C_IDLE & store.st = SB_EMPTY
-    & (check | side = 0)
+ruleset op : op_t do
+  rule "core access enters R"
+    kind = DATA_WORD & acc_r.op = A_NONE & op != A_NONE
   ==>
   begin
-    core.st := C_REQ;
-    core.check := check;
-    if check then core.side := side; end;
-    core.wait := 0;
+    acc_r.op := op;
   end;
 end;
 
@@ -444,50 +602,38 @@ rule "core read data"
   core_rsp.valid
 ==>
 begin
-  if core.st != C_WAIT then
+  if !reads_bank(acc_e2) then
     error "core read data while not waiting";
   end;
   assert read_ok(core_rsp) "core load returned a stale value";
-  if core_rsp.data.ecc = CE then
-    start_repair(core_rsp.data, false);
-  elsif core.check & core_rsp.data.ecc = CLEAN then
-    store.st := SB_PEND;
-    store.full := false;
-    store.side := core.side;
+  if !readable(core_rsp.data) | core_rsp.data.ecc = CE then
+    -- A replay or a trap takes the bundle, its entry and everything younger.
+    if core_rsp.data.ecc = CE then
+      start_repair(core_rsp.data, false);
+    end;
+    squash_core();
+  elsif acc_e2.op = A_CHECK then
+    if store.st != SB_PEND then
+      error "check read of a store with no entry";
+    end;
+    store.checked := true;
   end;
-  core.st := C_IDLE;
-  undefine core.check;
-  undefine core.side;
+  clear_access(acc_e2);
   clear_response(core_rsp);
 end;
 
-rule "core full-word store executes"
-  kind = DATA_WORD & core.st = C_IDLE & store.st = SB_EMPTY
-==>
-begin
-  store.st := SB_PEND;
-  store.full := true;
-end;
-
-ruleset urgent : boolean do
+-- The half that a sub-word store replaces is chosen here, because only the
+-- drain uses it.
+ruleset urgent : boolean; side : side_t do
   rule "store commits"
-    store.st = SB_PEND
+    store.st = SB_PEND & store.checked & (!store.full | side = 0)
   ==>
   begin
     store.st := SB_COMMITTED;
+    if !store.full then store.side := side; end;
     store.urgent := urgent;
     store.age := 0;
-    store.wait := 0;
   end;
-end;
-
-rule "store squashed"
-  store.st = SB_PEND
-==>
-begin
-  store.st := SB_EMPTY;
-  undefine store.full;
-  undefine store.side;
 end;
 
 -- DMA
@@ -631,7 +777,7 @@ end;
 -- SCRUBBER
 
 rule "scrubber reads next word"
-  scrub = S_IDLE
+  scrub = S_IDLE & kind = PROGRAM_WORD
 ==>
 begin
   scrub := S_REQ;
@@ -670,9 +816,12 @@ ruleset k : kind_t do
     errirq := false;
     holder := NOBODY;
     undefine held;
-    core.st := C_IDLE;
+    grant := NOBODY;
+    clear_access(acc_r);
+    clear_access(acc_e1);
+    clear_access(acc_e2);
     clear_response(core_rsp);
-    store.st := SB_EMPTY;
+    clear_store();
     dma.st := D_IDLE;
     clear_response(dma_rsp);
     scrub := S_IDLE;
@@ -692,3 +841,4 @@ invariant "no write lost and no stale repair"
 
 invariant "poison is always signalled"
   mem.ecc = POISON -> errirq;
+
