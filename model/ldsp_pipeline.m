@@ -7,7 +7,9 @@
 -- E1 hold, one interrupt, one halt request, one front-end count upset and
 -- two errors, the second only during a replay. A taken transfer sends its
 -- redirect in its first ready cycle in R, also during the E1 hold, and a flag
--- kept with the R bundle stops a second one.
+-- kept with the R bundle stops a second one. A one-bundle buffer sits between
+-- D and R, and C's squash, restart PC and replay leave from flops, so they
+-- act in the cycle after the decision.
 --
 -- Program (PC in syllables, LEn is an exclusive end):
 --   0  LOOPI 1, N1, body 1..4       LS1 = 1, LE1 = 5
@@ -26,7 +28,7 @@ const
   MAXCNT : 2;
   MAX_ERRORS : 2;
   MAX_HOLDS : 1;
-  REPLAY_MAX : 8;          -- cycles from detection to the replayed commit
+  REPLAY_MAX : 9;          -- cycles from detection to the replayed commit
 
   -- Earlier rules, kept so that the checks can be shown to catch them.
   OLD_E1_NO_RECAPTURE : false;
@@ -38,6 +40,7 @@ const
   OLD_HOLD_UNTIL_COMMIT : false;
   OLD_REDIRECT_AT_ISSUE : false;
   OLD_SENT_SET_WINS : false;
+  OLD_SQUASH_NO_MASK : false;
 
 type
   pc_t : 0..NPC-1;
@@ -92,6 +95,7 @@ var
   align_cnt : counts_t;
 
   -- pipeline
+  dr : stage_t;            -- buffer between D and R
   r : stage_t;
   r_cnt : counts_t;
   r_sent : boolean;        -- the bundle in R has sent its redirect
@@ -113,6 +117,10 @@ var
   halted : boolean;
   fatal : boolean;
   stores_pending : 0..3;   -- uncommitted store-buffer entries
+
+  -- squash flop and restart PC
+  squash_q : boolean;
+  restart_q : pc_t;
 
   -- replay and events
   replay_active : boolean;
@@ -268,6 +276,7 @@ end;
 procedure squash(restart : pc_t);
 begin
   clear_front();
+  clear_stage(dr);
   clear_stage(r);
   r_sent := false;
   clear_stage(e1);
@@ -283,6 +292,13 @@ begin
   r_cnt := cm_cnt;
 end;
 
+-- C decides, the squash flop acts in the next cycle.
+procedure request_squash(restart : pc_t);
+begin
+  squash_q := true;
+  restart_q := restart;
+end;
+
 procedure trap_entry(pc : pc_t);
 begin
   if in_trap_entry then
@@ -294,7 +310,7 @@ begin
   cm_ie := false;
   in_trap_entry := true;
   cm_pc := TVEC;
-  squash(TVEC);
+  request_squash(TVEC);
 end;
 
 -- COMMIT
@@ -351,19 +367,67 @@ begin
   end;
 end;
 
+-- C resolves its bundle in this priority. Every outcome that squashes leaves
+-- through the squash flop.
+procedure decide_c(ev : event_t);
+begin
+  if ev = EV_PARITY | (c.pc != cm_pc & !OLD_NO_PC_CHECK) then
+    assert ev = EV_PARITY | fe_upset "front end chose a wrong successor";
+    request_squash(cm_pc);
+  elsif ev = EV_CE then
+    if !replay_active then
+      replay_active := true;
+      replay_pc := c.pc;
+      replay_cycles := 0;
+      replay_disturbed := false;
+    end;
+    request_squash(cm_pc);
+  elsif ev = EV_UE then
+    if replay_active then
+      if !OLD_HOLD_UNTIL_COMMIT then
+        replay_active := false;
+        undefine replay_pc;
+        undefine replay_cycles;
+      end;
+    end;
+    trap_entry(c.pc);
+  elsif halt_pending & !replay_active then
+    halt_pending := false;
+    halted := true;
+    request_squash(cm_pc);
+  elsif irq_pending & cm_ie & !replay_active then
+    irq_pending := false;
+    trap_entry(c.pc);
+  else
+    if replay_active then
+      assert c.pc = replay_pc "the interrupt and halt hold outlived the replay";
+      replay_active := false;
+      undefine replay_pc;
+      undefine replay_cycles;
+    end;
+    commit_bundle();
+    if c.pc = 6 then
+      request_squash(cm_pc);
+    end;
+  end;
+end;
+
 -- CLOCK
 
 ruleset ev : event_t; hold : boolean; taken : boolean do
 rule "cycle"
-  !halted
+  (!halted | squash_q)
   & (ev = EV_NONE | (errors < MAX_ERRORS & c.v & (errors = 0 | replay_active)))
-  & (!hold | (holds < MAX_HOLDS & e1.v))
-  & (!taken | (r.v & r.pc = 2 & !r_sent))
+  & (!hold | (holds < MAX_HOLDS & e1.v & !squash_q))
+  & (!taken | (r.v & r.pc = 2 & !r_sent & !squash_q))
 ==>
 var old_c : stage_t;
 var old_e3 : stage_t;
 var old_e2 : stage_t;
 var squashed : boolean;
+var restart : pc_t;
+var stop_d : boolean;
+var bundle : stage_t;
 var redirect : boolean;
 var ready : boolean;
 var setup : 0..2;         -- loop level 1, or level 0, set up by the bundle in R
@@ -389,57 +453,23 @@ begin
   squashed := false;
   if ev != EV_NONE then
     errors := errors + 1;
-    if replay_active then replay_disturbed := true; end;
+    -- An error on the bundle that the squash flop masks changes nothing.
+    if replay_active & !squash_q then replay_disturbed := true; end;
   end;
   if hold then holds := holds + 1; end;
 
-  -- COMMIT STAGE
-  if c.v then
-    if ev = EV_PARITY | (c.pc != cm_pc & !OLD_NO_PC_CHECK) then
-      assert ev = EV_PARITY | fe_upset "front end chose a wrong successor";
-      squash(cm_pc);
-      squashed := true;
-    elsif ev = EV_CE then
-      if !replay_active then
-        replay_active := true;
-        replay_pc := c.pc;
-        replay_cycles := 0;
-        replay_disturbed := false;
-      end;
-      squash(cm_pc);
-      squashed := true;
-    elsif ev = EV_UE then
-      if replay_active then
-        if !OLD_HOLD_UNTIL_COMMIT then
-          replay_active := false;
-          undefine replay_pc;
-          undefine replay_cycles;
-        end;
-      end;
-      trap_entry(c.pc);
-      squashed := true;
-    elsif halt_pending & !replay_active then
-      halt_pending := false;
-      halted := true;
-      squash(cm_pc);
-      squashed := true;
-    elsif irq_pending & cm_ie & !replay_active then
-      irq_pending := false;
-      trap_entry(c.pc);
-      squashed := true;
-    else
-      if replay_active then
-        assert c.pc = replay_pc "the interrupt and halt hold outlived the replay";
-        replay_active := false;
-        undefine replay_pc;
-        undefine replay_cycles;
-      end;
-      commit_bundle();
-      if c.pc = 6 then
-        squash(cm_pc);
-        squashed := true;
-      end;
+  -- COMMIT STAGE, masked while the squash flop acts
+  if squash_q then
+    restart := restart_q;
+    squash_q := false;
+    undefine restart_q;
+    if OLD_SQUASH_NO_MASK & c.v then
+      decide_c(ev);
     end;
+    squash(restart);
+    squashed := true;
+  elsif c.v then
+    decide_c(ev);
   end;
 
   if replay_active & !hold then
@@ -589,6 +619,7 @@ begin
       -- A redirect reloads fetch and the aligner from the R counts, with
       -- the new loop of a setup, as if its bundle issued now.
       clear_front();
+      clear_stage(dr);
       apc := target;
       fpc := target;
       k := r_cnt;
@@ -606,17 +637,31 @@ begin
         align_cnt := k;
       end;
     else
-      -- D TO R from the head line of the fetch buffer
-      if !r.v & buf[0].v then
+      -- D/R BUFFER TO R
+      -- D stops on the full flag as it was at the start of the cycle.
+      stop_d := dr.v;
+      if !r.v & dr.v then
+        r := dr;
+        clear_stage(dr);
+      end;
+
+      -- D INTO R, or into the buffer when R keeps its bundle
+      if !stop_d & buf[0].v then
         if buf[0].line = line_of(apc) then
-          r.v := true;
-          r.pc := apc;
-          r.tk := false;
+          undefine bundle;
+          bundle.v := true;
+          bundle.pc := apc;
+          bundle.tk := false;
           k := align_cnt;
           loop_step(apc + 1, fe_loops, k, nxt, back);
           align_cnt := k;
-          r.nxt := nxt;
-          r.back := back;
+          bundle.nxt := nxt;
+          bundle.back := back;
+          if r.v then
+            dr := bundle;
+          else
+            r := bundle;
+          end;
           if back | line_of(nxt) != buf[0].line | nxt <= apc then
             for i : 0..BUF-2 do
               buf[i] := buf[i+1];
@@ -693,7 +738,7 @@ begin
 end;
 
 rule "run request"
-  halted & !fatal
+  halted & !fatal & !squash_q
 ==>
 begin
   halted := false;
@@ -733,6 +778,8 @@ begin
   undefine replay_pc;
   undefine replay_cycles;
   r_sent := false;
+  squash_q := false;
+  undefine restart_q;
   squash(0);
 end;
 
@@ -771,14 +818,18 @@ ruleset a : cnt_t; b : 1..MAXCNT; short : boolean do
     halt_used := false;
     fe_upset := false;
     r_sent := false;
+    squash_q := false;
+    undefine restart_q;
     squash(0);
   end;
 end;
 
 -- PROPERTIES
 
+-- A bundle that C squashed leaves its entry until the squash flop acts.
 invariant "uncommitted stores match the stores in flight"
-  stores_pending
+  squash_q
+  | stores_pending
   = (e2.v ? (is_store(e2.pc) ? 1 : 0) : 0)
   + (e3.v ? (is_store(e3.pc) ? 1 : 0) : 0)
   + (c.v ? (is_store(c.pc) ? 1 : 0) : 0);
