@@ -2,10 +2,13 @@
 module ldsp_ptcm_env (
     input logic        clk,
     input logic        rst_n,
-    input logic        fe_req_f1,
-    input logic        fe_redirect_f1,
+    input logic        own_req,       // fetch's own read, from its registers
+    input logic        own_pair,
+    input logic [10:0] own_line,
+    input logic        fe_xfer_f1,
+    input logic        taken,         // the late redirect from R
+    input logic [10:0] target_line,
     input logic        fe_replay_f1,
-    input logic [10:0] fe_line_f1,
     input logic        cm_replay,
     input logic        axi_pt_req,
     input logic        axi_pt_we,
@@ -42,9 +45,24 @@ module ldsp_ptcm_env (
   logic         pt_scr_ue;
   logic [  7:0] pt_scr_syn;
 
-  // Fetch sends the even-bank row with the line, as its own checker asserts.
+  // FETCH REQUEST
+  // Fetch's own read is ranked a cycle ahead and a taken transfer in R only
+  // picks the rows of banks already granted to fetch. Fetch sends the
+  // even-bank row with the line, as its own checker asserts.
+  logic         fe_req_f1;
+  logic         fe_redirect_f1;
+  logic [ 10:0] fe_line_f1;
   logic [  9:0] fe_row_f1;
+  logic         fe_own_req_f1;
+  logic         fe_own_pair_f1;
+  logic         fe_own_odd_f1;
 
+  assign fe_own_req_f1 = own_req;
+  assign fe_own_pair_f1 = own_pair;
+  assign fe_own_odd_f1 = own_line[0];
+  assign fe_req_f1 = taken || own_req;
+  assign fe_redirect_f1 = taken || (own_req && own_pair);
+  assign fe_line_f1 = taken ? target_line : own_line;
   assign fe_row_f1 = fe_line_f1[10:1] + {9'd0, fe_line_f1[0]};
 
   ldsp_ptcm u_ptcm (.*);
@@ -59,6 +77,11 @@ module ldsp_ptcm_env (
   end
 
   // PORT RULES
+  // Only a bundle flagged in D as a transfer can redirect from R.
+  always_comb begin
+    if (started_q && taken) assume (fe_xfer_f1);
+  end
+
   // A DMA beat stays until granted. The specification's bound holds under
   // core traffic without upsets: no read finds a correctable word, and there
   // is no replay, repair or injection. With UPSETS a repair follows a replay
