@@ -12,7 +12,7 @@ prove: abc pdr
 cover: smtbmc
 
 [script]
-read_slang -D FORMAL --top ldsp_commit ldsp_ctrl_regs.v ldsp_secded_enc.v ldsp_secded_dec.v ldsp_commit.v ldsp_replay_prop.sv ldsp_replay_env.sv
+read_slang -D FORMAL --top ldsp_commit ldsp_tmr_reg.v ldsp_ctrl_regs.v ldsp_secded_enc.v ldsp_secded_dec.v ldsp_commit.v ldsp_replay_prop.sv ldsp_replay_env.sv
 cutpoint ldsp_commit/w:*e1_hold
 prep -top ldsp_commit
 cutpoint w:cr_rdata w:cr_ue w:cr_err_valid w:cr_err_ue w:cr_err_syn w:cr_more_ce w:cr_more_ue
@@ -28,6 +28,7 @@ opt_clean
 ../rtl/include/ldsp_isa.vh
 ../rtl/common/ldsp_secded_enc.v
 ../rtl/common/ldsp_secded_dec.v
+../rtl/mem/ldsp_tmr_reg.v
 ../rtl/ctrl/ldsp_ctrl_regs.v
 ../rtl/ctrl/ldsp_commit.v
 ../dv/bind/ldsp_replay_prop.sv

@@ -3,6 +3,7 @@ module ldsp_replay_env (
     input logic        clk,
     input logic        rst_n,
     input logic        cm_replay,
+    input logic        cm_trc_replay,
     input logic        cm_replay_hold,
     input logic        cm_squash,
     input logic        cm_commit_c,
@@ -29,6 +30,7 @@ module ldsp_replay_env (
       .clk           (clk),
       .rst_n         (rst_n),
       .cm_replay     (cm_replay),
+      .cm_trc_replay (cm_trc_replay),
       .cm_replay_hold(cm_replay_hold),
       .cm_squash     (cm_squash),
       .cm_commit_c   (cm_commit_c),
@@ -72,10 +74,10 @@ module ldsp_replay_env (
 
   // LONGEST HOLD
   // A bundle found correctable three times traps after two replays, each
-  // back in C eight cycles after its squash.
+  // back in C nine cycles after its decision.
   c_longest_hold :
   cover property (@(posedge clk) disable iff (!rst_n)
-    u_replay_prop.total_q == 7'd16 && cm_trc_trap);
+    u_replay_prop.total_q == 7'd18 && cm_trc_trap);
 
 endmodule
 
@@ -83,6 +85,7 @@ bind ldsp_commit ldsp_replay_env u_replay_env (
     .clk           (clk),
     .rst_n         (rst_n),
     .cm_replay     (cm_replay),
+    .cm_trc_replay (cm_trc_replay),
     .cm_replay_hold(cm_replay_hold),
     .cm_squash     (cm_squash),
     .cm_commit_c   (cm_commit_c),

@@ -3,6 +3,7 @@ module ldsp_replay_prop (
     input logic clk,
     input logic rst_n,
     input logic cm_replay,
+    input logic cm_trc_replay,
     input logic cm_replay_hold,
     input logic cm_squash,
     input logic cm_commit_c,
@@ -16,8 +17,9 @@ module ldsp_replay_prop (
 );
 
   // A replayed bundle is back in C this many cycles after its squash, plus E1 holds. The
-  // ninth cycle is the replay fetch waiting for a program TCM read-modify-write granted in
-  // the cycle before the squash.
+  // squash acts a cycle after the decision and the replay fetch a cycle after that, so the
+  // bundle is back 8 cycles after the squash, or 9 when a program TCM read-modify-write
+  // granted before the squash still holds its line bank.
   localparam int ReturnCycles = 9;
   localparam int ReplayLimit = 2;
 
@@ -30,10 +32,10 @@ module ldsp_replay_prop (
 
   // The hold of one bundle ends when it commits or traps. A new replay may
   // start the next hold in the cycle after, so every count restarts there.
-  wire outcome = cm_commit_c || cm_trc_trap || cm_fatal_ev;
-  wire idle = !cm_replay_hold || outcome;
-  wire restart = cm_replay_hold && cm_squash;
-  wire back = cm_replay_hold && waiting_q && iss_v_c;
+  wire        outcome = cm_commit_c || cm_trc_trap || cm_fatal_ev;
+  wire        idle = !cm_replay_hold || outcome;
+  wire        restart = cm_replay_hold && cm_squash;
+  wire        back = cm_replay_hold && waiting_q && iss_v_c;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -61,11 +63,12 @@ module ldsp_replay_prop (
 
   // NOTHING OVERTAKES A REPLAY
   // Every bundle in C during the hold commits, traps, replays or is refetched,
-  // and no interrupt or halt request is taken before it.
+  // unless the squash of the cycle before removes it, and no interrupt or halt
+  // request is taken before it.
   p_replay_outcome :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(cm_replay_hold && iss_v_c && !cm_halted) ||
-      outcome || cm_replay || cm_trc_refetch);
+    !(cm_replay_hold && iss_v_c && !cm_halted && !cm_squash) ||
+      outcome || cm_trc_replay || cm_trc_refetch);
 
   p_replay_no_interrupt :
   assert property (@(posedge clk) disable iff (!rst_n) !(cm_replay_hold && cm_trc_irq));
@@ -76,12 +79,12 @@ module ldsp_replay_prop (
     !(waiting_q && cm_replay_hold && age_q >= 6'(ReturnCycles)) || iss_v_c);
 
   p_replay_limit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !cm_replay || replays_q < 2'(ReplayLimit));
+  assert property (@(posedge clk) disable iff (!rst_n) !cm_replay || replays_q < 2'(ReplayLimit));
 
+  // The hold starts with the decision, a cycle before each squash.
   p_replay_progress :
   assert property (@(posedge clk) disable iff (!rst_n)
-    total_q <= 7'(ReplayLimit * ReturnCycles));
+    total_q <= 7'(ReplayLimit * (ReturnCycles + 1)));
 
 endmodule
 
@@ -90,6 +93,7 @@ bind ldsp_core ldsp_replay_prop u_replay_prop (
     .clk           (clk),
     .rst_n         (rst_n),
     .cm_replay     (cm_replay),
+    .cm_trc_replay (cm_trc_replay),
     .cm_replay_hold(cm_replay_hold),
     .cm_squash     (cm_squash),
     .cm_commit_c   (cm_commit_c),
