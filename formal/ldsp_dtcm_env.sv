@@ -2,9 +2,14 @@
 module ldsp_dtcm_env (
     input logic         clk,
     input logic         rst_n,
+    input logic         ls_core_req_r,
+    input logic [ 15:0] ls_core_bank_r,
     input logic         ls_core_req_e1,
     input logic [ 15:0] ls_core_bank_e1,
     input logic [159:0] ls_core_row_e1,
+    input logic         ls_drn_next_req,
+    input logic [ 15:0] ls_drn_next_bank,
+    input logic [ 15:0] ls_drn_next_part,
     input logic         ls_drn_req,
     input logic         ls_drn_urgent,
     input logic [ 15:0] ls_drn_bank,
@@ -29,6 +34,7 @@ module ldsp_dtcm_env (
     input logic [  9:0] scr_dt_row
 );
 
+  logic         dt_core_win_r;
   logic         dt_core_gnt_e1;
   logic [623:0] dt_rdata_e2;
   logic         dt_drn_gnt;
@@ -62,6 +68,20 @@ module ldsp_dtcm_env (
   end
 
   // PORT RULES
+  // The access that R was granted banks for is in E1 with that bank set in
+  // the next cycle, or has been squashed.
+  logic        core_win_q;
+  logic [15:0] core_bank_q;
+
+  always_ff @(posedge clk) begin
+    core_win_q  <= dt_core_win_r;
+    core_bank_q <= ls_core_bank_r;
+  end
+
+  always_comb begin
+    if (started_q && core_win_q && ls_core_req_e1) assume (ls_core_bank_e1 == core_bank_q);
+  end
+
   // A DMA beat stays until granted. The specification's bound holds under
   // core traffic without upsets: no read finds a correctable word, and no
   // repair or injection is asked for. With UPSETS a repair follows a replay
@@ -78,6 +98,22 @@ module ldsp_dtcm_env (
       .gnt    (dt_dma_gnt),
       .payload({axi_dt_we, axi_dt_addr, axi_dt_wstrb})
   );
+
+  // The scrubber's position moves only on its grant, so a read keeps its bank
+  // from the decision to the grant. Its request can drop at any time.
+  logic        scr_live_q;
+  logic        scr_gnt_q;
+  logic [13:0] scr_pos_q;
+
+  always_ff @(posedge clk) begin
+    scr_live_q <= started_q && rst_n;
+    scr_gnt_q  <= dt_scr_gnt;
+    scr_pos_q  <= {scr_dt_bank, scr_dt_row};
+  end
+
+  always_comb begin
+    if (scr_live_q && rst_n && !scr_gnt_q) assume ({scr_dt_bank, scr_dt_row} == scr_pos_q);
+  end
 
 `ifdef UPSETS
   ldsp_request_rule #(
