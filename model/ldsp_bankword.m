@@ -3,20 +3,21 @@
 -- write replaces one) with an abstract code state. The data bank decides each
 -- grant a cycle ahead from the requests held at the start of the cycle, and
 -- the core has one access in R and one in E1 against a store buffer of one
--- entry. To finish in five minutes it leaves out the data TCM scrubber, wait
--- bounds of the core access and the drain, squashes other than those of a
--- failed core read, more than one store-buffer entry and more than two upsets
--- per run. It promotes a drain and makes a program TCM beat overdue after 2
+-- entry. To finish in five minutes it leaves out the data TCM scrubber,
+-- squashes other than those of a failed core read, more than one store-buffer
+-- entry and more than two upsets per run. It promotes a drain and makes a program TCM beat overdue after 2
 -- cycles against 8 in the design, so its wait bounds hold for those sizes only.
 
 const
   MAX_UPSETS : 2;
   PROMOTE_AGE : 2;
-  DMA_WAIT_MAX : 5;        -- data TCM beat, decisions lost
+  DMA_WAIT_MAX : 4;        -- data TCM beat, decisions lost
   PDMA_WAIT_MAX : 4;       -- program TCM beat, outside a replay
   PDMA_AGE : 2;            -- program TCM beat overdue after this wait
   PDMA_SPAN_MAX : 5;       -- program TCM beat, replays included
   REPAIR_WAIT_MAX : 2;
+  CORE_WAIT_MAX : 9;
+  DRAIN_WAIT_MAX : 9;
   REWRITE_WAIT_MAX : 4;    -- program TCM repair asked for by a DMA read
   REPLAY_FETCH_WAIT_MAX : 1;
 
@@ -60,6 +61,7 @@ type
   access_t : record
     op : op_t;
     overlap : boolean;     -- E1 only, registered in R
+    wait : 0..CORE_WAIT_MAX;
   end;
 
   store_t : record
@@ -69,6 +71,7 @@ type
     checked : boolean;     -- the check read came back clean
     urgent : boolean;      -- buffer full
     age : 0..PROMOTE_AGE;
+    wait : 0..DRAIN_WAIT_MAX;
   end;
 
   dma_t : record
@@ -201,6 +204,7 @@ procedure clear_access(var a : access_t);
 begin
   a.op := A_NONE;
   undefine a.overlap;
+  undefine a.wait;
 end;
 
 procedure clear_store();
@@ -211,6 +215,7 @@ begin
   undefine store.checked;
   undefine store.urgent;
   undefine store.age;
+  undefine store.wait;
 end;
 
 -- Squash of the core accesses in flight and of an uncommitted store entry.
@@ -443,6 +448,7 @@ rule "data bank cycle"
   kind = DATA_WORD & !responses_pending()
 ==>
 var next : who_t;
+var core_req : boolean;
 var enters : boolean;
 var leaves : boolean;
 var overlap : boolean;
@@ -453,6 +459,7 @@ begin
   enters := r_enters();
   leaves := e1_done();
   overlap := r_overlap();
+  core_req := core_request();
   promoted := store.st = SB_COMMITTED & grant != DRAIN
               & (store.urgent | store.age = PROMOTE_AGE);
   next := NOBODY;
@@ -464,7 +471,7 @@ begin
     next := DMA;
   elsif promoted then
     next := DRAIN;
-  elsif core_request() then
+  elsif core_req then
     next := CORE;
   elsif dma.st = D_REQ & grant != DMA then
     next := DMA;
@@ -491,6 +498,7 @@ begin
       send(core_rsp);
       acc_e2 := acc_e1;
       undefine acc_e2.overlap;
+      undefine acc_e2.wait;
     elsif acc_e1.op != A_NONE then
       error "bank granted to an access that reads nothing";
     end;
@@ -518,6 +526,7 @@ begin
   if enters then
     acc_e1 := acc_r;
     acc_e1.overlap := overlap;
+    acc_e1.wait := 0;
     clear_access(acc_r);
   end;
 
@@ -538,12 +547,19 @@ begin
     assert dma.wait < DMA_WAIT_MAX "data TCM DMA beat waited too long";
     dma.wait := dma.wait + 1;
   end;
+  if grant = DRAIN then undefine store.wait; end;
   if store.st = SB_COMMITTED & grant != DRAIN then
+    assert store.wait < DRAIN_WAIT_MAX "store drain waited too long";
+    store.wait := store.wait + 1;
     if store.age < PROMOTE_AGE then store.age := store.age + 1; end;
   end;
   if repair.st = R_REQ & grant != REPAIR then
     assert repair.wait < REPAIR_WAIT_MAX "repair waited too long";
     repair.wait := repair.wait + 1;
+  end;
+  if core_req & grant != CORE then
+    assert acc_e1.wait < CORE_WAIT_MAX "core access waited too long";
+    acc_e1.wait := acc_e1.wait + 1;
   end;
 end;
 
@@ -633,6 +649,7 @@ ruleset urgent : boolean; side : side_t do
     if !store.full then store.side := side; end;
     store.urgent := urgent;
     store.age := 0;
+    store.wait := 0;
   end;
 end;
 

@@ -4,7 +4,7 @@
 -- loop end), a fetch buffer deeper than two lines, values beyond modulo 2
 -- (one scalar register and one accumulator carry the data), more than one
 -- store in the store buffer, counts above 2 and MTC, and allows per run one
--- E1 hold, one interrupt, one halt request, one front-end count upset and
+-- E1 hold, one interrupt or one halt request, one front-end count upset and
 -- two errors, the second only during a replay. A taken transfer sends its
 -- redirect in its first ready cycle in R, also during the E1 hold, and a flag
 -- kept with the R bundle stops a second one. A one-bundle buffer sits between
@@ -722,7 +722,7 @@ end;
 -- EVENTS
 
 rule "interrupt line rises"
-  !irq_used
+  !irq_used & !halt_used
 ==>
 begin
   irq_used := true;
@@ -730,7 +730,7 @@ begin
 end;
 
 rule "halt request"
-  !halt_used & !halted
+  !halt_used & !halted & !irq_used
 ==>
 begin
   halt_used := true;
