@@ -26,6 +26,7 @@ dv/bind/ldsp_valu_sva.sv
 dv/bind/ldsp_repair_sva.sv
 dv/bind/ldsp_commit_chk.sv
 dv/bind/ldsp_dtcm_arb_prop.sv
+dv/bind/ldsp_dtcm_ahead_prop.sv
 dv/bind/ldsp_ptcm_arb_prop.sv
 dv/bind/ldsp_commit_prop.sv
 dv/bind/ldsp_replay_prop.sv

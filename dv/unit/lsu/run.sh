@@ -15,7 +15,7 @@ if ! verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
     dv/models/RM_IHPSG13_1P_1024x8_c2_bm_bist.v \
     rtl/mem/ldsp_*.v \
     dv/bind/ldsp_lsu_sva.sv dv/bind/ldsp_dtcm_sva.sv \
-    dv/bind/ldsp_dtcm_arb_prop.sv \
+    dv/bind/ldsp_dtcm_arb_prop.sv dv/bind/ldsp_dtcm_ahead_prop.sv \
     dv/unit/lsu/ldsp_lsu_tb.sv >"$build/lsu_build.log" 2>&1; then
   tail -n 20 "$build/lsu_build.log"
   echo FAIL
