@@ -723,7 +723,8 @@ Model checking
 
 Two Murphi models (``model/``, run by ``make model`` with rumur) check the
 protocols above at the smallest sizes at which requests collide. Both were
-run with two threads and found no error.
+run with two threads on a machine shared with other builds and found no
+error.
 
 .. list-table::
    :header-rows: 1
@@ -734,27 +735,37 @@ run with two threads and found no error.
      - States
      - Run time
    * - ``ldsp_bankword.m``
-     - every read returns the last written value or an error, no write is
-       lost, no repair writes stale data, poison is always signalled, wait
-       bounds per requester, no unexpected message, no deadlock
-     - 887,013
-     - 6 s
+     - every read returns the last written value or an error, no core read
+       overtakes an older store, no write is lost, no repair writes stale
+       data, poison is always signalled, wait bounds per requester, no
+       unexpected message, no deadlock
+     - 7,777,914
+     - 116 s
    * - ``ldsp_pipeline.m``
      - commit in program order, operands and accumulator bases equal the
        committed values, aligner and R agree on every loop-back, fetch
        never goes a different way than the aligner, the replay bound, the
        replay hold, uncommitted stores, a bundle always reaches C again
-     - 5,529,069
-     - 194 s
+     - 3,540,051
+     - 76 s
 
 The bank word model holds one data TCM word or one program TCM word with
-every requester of its arbiter: core load, the check read of a sub-word
-store, store drain of a full word and by read-modify-write, DMA read and full
-and partial DMA write, scrubber, repair, fetch and replay fetch, with up to
-two single-bit upsets at any time. It leaves out more than one store-buffer
-entry and injections, and it promotes a drain and makes a program TCM beat
-overdue after 2 cycles instead of 8. With those sizes the longest waits for
-the bank are:
+every requester of its arbiter. On the data word the arbiter decides the
+grant of the next cycle from the requests held at the start of the cycle,
+and the bank works from that grant. The core has one access in R and one in
+E1, each a load, the check read of a sub-word store or a full-word store,
+and R's overlap and free-entry check counts the store in E1 as well as the
+buffer entry. The other requesters are the store drain of a full word and by
+read-modify-write, DMA read and full and partial DMA write, repair, and on
+the program word the scrubber, fetch and replay fetch, with up to two
+single-bit upsets at any time. The program word is still arbitrated in the
+cycle of its access. To finish within five minutes the model leaves out the
+data TCM scrubber, squashes other than the replay or trap of a failed core
+read, more than one store-buffer entry and injections, and it promotes a
+drain and makes a program TCM beat overdue after 2 cycles instead of 8. On
+the data word a wait counts the decisions a requester loses, and its access
+follows a cycle after the decision that grants it. With those sizes the
+waits for the bank are bounded by:
 
 .. list-table::
    :header-rows: 1
@@ -779,20 +790,32 @@ the bank are:
    * - Committed store drain
      - 9
 
+The data TCM beat's 4 is reached (a bound of 3 fails): the beat loses to a
+drain's held write, a repair and its held write, and then the core. The core
+access and the drain were checked against 9 and not searched for a lower
+bound.
+
 The pipeline model runs one loop program through F1 to C cycle by cycle with
-the stall, hold and forwarding rules above, the early redirect and its flag,
-the commit check order, replay, refetch, traps, one interrupt and one halt
-request, and the fetch, aligner, R and committed loop counts. In the model
-program the branch operand is the last operand of its bundle to become
-ready, so the model does not tell the branch slot's readiness from that of
-the whole bundle. Loop counts run from 0 to 2 on the inner level
-and 1 to 2 on the outer, and the inner body is either one bundle or ends on
-the same bundle as the outer one. To finish in about three minutes the model
-leaves out bundles longer than one syllable (a line holds two bundles, so no
-bundle crosses a line or straddles a loop end), a fetch buffer deeper than
-two lines, values beyond modulo 2, more than one store, counts above 2 and
-MTC. It allows per run one E1 hold, one upset of a front-end loop
-count and two errors at C, the second only during a replay.
+the stall, hold and forwarding rules above, the one-bundle buffer between D
+and R, the early redirect and its flag, the commit check order, replay,
+refetch, traps, one interrupt or one halt request, and the fetch, aligner,
+R and committed loop counts. D stops on the buffer's full flag of the
+previous cycle, and a redirect or a squash empties the buffer. C's squash and
+restart PC leave from flops. In the cycle after the decision every stage
+flushes and the bundle that has reached C is dropped with no outcome. The E1
+hold is chosen freely in every cycle, so a hold decided a cycle ahead is
+covered. In the model program the branch operand is the last operand of its
+bundle to become ready, so the model does not tell the branch slot's
+readiness from that of the whole bundle. Loop counts run from 0 to 2 on the
+inner level and 1 to 2 on the outer, and the inner body is either one bundle
+or ends on the same bundle as the outer one. To finish within five minutes
+the model leaves out bundles longer than one syllable (a line holds two
+bundles, so no bundle crosses a line or straddles a loop end), a fetch
+buffer deeper than two lines, values beyond modulo 2, more than one store,
+counts above 2 and MTC. It allows per run one E1 hold, one upset of a
+front-end loop count and two errors at C, the second only during a replay.
+A run has an interrupt or a halt request but not both, which cut the model
+from 7,935,866 states to the figure above.
 
 Each model also keeps the earlier rules that the review replaced, behind
 constants, and every one of them gives a counterexample:
@@ -804,6 +827,9 @@ constants, and every one of them gives a counterexample:
 * Read-modify-write without poison: two upsets and a partial DMA write leave
   a clean word holding garbage.
 * Repair ranked above the replay fetch: the replay fetch waits two cycles.
+* Overlap check in R against the buffer only: a full-word store is in E1 and
+  a load of the same word is in R in cycle n. The load gets the bank for
+  n + 1 and reads the old word while the store's entry waits in the buffer.
 * E1 operand without recapture: a consumer held in E1 loses the value of a
   load that commits during the hold.
 * E2 accumulator read from the file only: a MAC held one cycle behind another
@@ -819,13 +845,15 @@ constants, and every one of them gives a counterexample:
 * Redirect flag whose set wins over the clear by the issue of the same
   cycle: the flag outlives its bundle, the loop setup right behind a loop
   setup sends no redirect, and fetch runs down the fall-through path.
+* C acting in the cycle of the squash flop: bundle 2 replays at cycle t, and
+  at t + 1 bundle 3 is in C and is judged there. Its PC differs from the
+  committed PC, so C takes a second squash for a bundle that should have
+  been dropped.
 
 The model also keeps the redirect at issue, the rule before the early
-redirect. It gives no counterexample and reaches 5,364,084 states, the
-count of the model before the change, which shows that the early redirect
-is the only change to the rules. The checks cannot tell the two apart,
-because the early redirect changes when the target arrives and not which
-bundles commit.
+redirect. It gives no counterexample and reaches 3,423,877 states. The
+checks cannot tell the two apart, because the early redirect changes when
+the target arrives and not which bundles commit.
 
 The program TCM rule before the overdue DMA rank (every repair above every
 DMA beat) is kept behind a constant too, but at the model's size it gives no
@@ -835,6 +863,11 @@ refused for 16 cycles behind two replays, their repairs and two injections.
 
 Building the models settled these points:
 
+* A data TCM read-modify-write holds its bank for the cycle after its read
+  whatever the read shows, so the decision for that cycle never waits for
+  read data. A repair that finds the word clean leaves that cycle unused.
+* A grant decided for a core access that is squashed before its E1 cycle
+  still reads the bank, and the read data is dropped.
 * Only the repair that belongs to the replay of a fetched word waits for the
   replay's redirect fetch. A repair after a load or a DMA read starts as
   soon as the error is acted on.
@@ -844,7 +877,10 @@ Building the models settled these points:
   as first fetched, which the rule that DMA writes to code need a branch
   already allows.
 * The replay cost counts every cycle from detection to the replayed commit
-  except E1 holds, and stays within 8.
+  except E1 holds. It is 9 cycles (squash at t + 1, replay fetch at t + 2,
+  C at t + 9), and a bound of 8 fails.
+* The store-buffer entries of a bundle that C squashes stay until the squash
+  flop acts, so for that one cycle they outnumber the stores in flight.
 * Absent upsets, fetch never loses the aligner's line. The restart on a miss
   is only a recovery path, and it reloads the fetch counts from the aligner.
 

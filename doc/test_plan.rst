@@ -1801,9 +1801,16 @@ SRAM macro outputs, and covers that show each bound is reached.
        the granted requesters and the read-modify-write writes, the core
        access and the drain get each of their banks at the row they asked
        for or none, a held bank goes to nobody else, and no DMA beat waits
-       16 cycles
+       16 cycles. With ``ldsp_dtcm_ahead_prop``, every core, drain and DMA
+       grant comes from the decision of the cycle before (the core with the
+       bank set R asked for, the drain with the banks of the head it saw),
+       and every bank held in a cycle was known to be held when that cycle's
+       grants were decided
      - ``ldsp_dtcm`` alone. Core, drain, DMA and scrubber requests are free,
-       and a DMA beat keeps its fields until granted. Without upsets no read
+       and a DMA beat keeps its fields until granted. An access granted from
+       R is in E1 in the next cycle with the same bank set, or has been
+       squashed. The scrubber's position moves only on its grant, and its
+       request may drop at any time. Without upsets no read
        finds a correctable word and nothing asks for a repair or an
        injection. The ``upsets`` task adds correctable reads and repairs and
        injections, each held until granted and at least 8 cycles after the
@@ -1815,7 +1822,10 @@ SRAM macro outputs, and covers that show each bound is reached.
        and write, no DMA beat waits 16 cycles, and an overdue beat keeps
        injections and repair-client writes off both banks and is granted
        once its bank is free and no replay or sequencer repair goes first
-     - ``ldsp_ptcm`` alone, with the same rules. A replay fetch is presented
+     - ``ldsp_ptcm`` alone, with the same rules. Fetch's own read, its
+       two-line flag and the transfer flag of R are free, and a taken
+       redirect comes only with the transfer flag and replaces fetch's own
+       line, as the fetch unit forms them. A replay fetch is presented
        from the cycle after ``cm_replay`` until it is granted, as the fetch
        unit does, and in the ``upsets`` task replays come at least 8 cycles
        apart.
@@ -1829,15 +1839,17 @@ SRAM macro outputs, and covers that show each bound is reached.
        free
    * - Replay progress (``ldsp_replay_prop``)
      - every bundle in C during a replay hold commits, traps, replays or is
-       refetched, no interrupt is taken during the hold, a bundle replays at
-       most twice, and the hold lasts at most 18 cycles besides E1 holds
+       refetched unless the squash flop of that cycle drops it, no
+       interrupt is taken during the hold, a bundle replays at most twice,
+       and the hold lasts at most 20 cycles besides E1 holds
      - ``ldsp_commit`` alone with free control-register contents. The
-       pipeline returns a squashed bundle to C within 9 cycles plus E1
-       holds, with the committed PC and no parity error, and no control word
-       is injected. Read errors of the returned bundle stay free.
+       pipeline returns a squashed bundle to C within 9 cycles of the squash
+       plus E1 holds, with the committed PC and no parity error, and no
+       control word is injected. Read errors of the returned bundle stay
+       free.
 
-The return of a replayed bundle within 8 cycles plus E1 holds is an
-assumption of the replay proof and an assertion in simulation, where the
+The return of a replayed bundle within 9 cycles of its squash plus E1 holds
+is an assumption of the replay proof and an assertion in simulation, where the
 real pipeline returns it. Each arbiter and replay proof has a bounded cover
 task that reaches the longest wait or hold, so that the assumptions are
 shown not to exclude it. The result of each proof, bounded or unbounded,

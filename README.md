@@ -163,9 +163,9 @@ with it. Targets are the specification's.
 | Data TCM arbiter: one grant per bank, whole core and drain grants, held bank kept, DMA wait below 16 cycles | proved | unbounded proof without upsets (longest wait reached 3 cycles), bounded proof to depth 22 with repairs, injections and correctable reads | `make formal` |
 | Program TCM arbiter: the same for both line banks, and an overdue DMA beat served ahead of repair clients and injections | proved | unbounded proof without upsets (longest wait reached 2 cycles), bounded proof to depth 32 with replays, repairs, injections and correctable reads | `make formal` |
 | Commit atomicity | proved | unbounded proof | `make formal` |
-| Replay progress: commit or trap within 18 cycles besides E1 holds, two replays at most | proved | unbounded proof, given the pipeline's 9-cycle return | `make formal` |
-| Murphi, bank-word protocol | no error within five minutes | 887,013 states, no error, under 10 s | `make model` |
-| Murphi, pipeline | no error within five minutes | 5,529,069 states, no error, about 194 s | `make model` |
+| Replay progress: commit or trap within 20 cycles besides E1 holds, two replays at most | proved | unbounded proof, given the pipeline's return 9 cycles after the squash | `make formal` |
+| Murphi, bank-word protocol | no error within five minutes | 7,777,914 states, no error, 116 s | `make model` |
+| Murphi, pipeline | no error within five minutes | 3,540,051 states, no error, 76 s | `make model` |
 | Standard cells after synthesis (SRAM macros excluded) | none set | 325,218 cells, 4.90 mm2 | `make synth` |
 | Setup slack at the slow corner, 64 MHz, after global placement | not negative | -26.68 ns, TNS -293,991 ns after the first round of timing changes (was -38.29 ns). The second round was not placed (`doc/timing.rst`) | `make pnr-place-timing` |
 | Control outputs after reset from X, SG13G2 netlist in Icarus | every control output known | every control output known from the first cycle after reset through 400 idle cycles | `make gate-sim` |
