@@ -37,7 +37,9 @@ design -stash gate
 # value. The bank set registers get inputs of their own, and their next and
 # reset values and the bank output are left to the wrapper. The output port is
 # a second name of the register, so it gets its own value input too, and so
-# does the E1 slot-valid output, which the wrapper ties to the E1 valid.
+# does the E1 slot-valid output, which the wrapper ties to the E1 valid. The
+# copies of the E1 hold are named for the wrapper, because the R request takes
+# the bank set while the hold is set.
 design -copy-from gold -as gold gold
 design -copy-from gate -as gate gate
 delete -port gold/ls_core_bank_e1 gate/ls_core_bank_e1
@@ -71,6 +73,12 @@ rename in_ls_v_e1.q v_e1_q
 rename in_ls_slot_v_e1.q v_e1_alias_q
 rename gold_ls_v_e1.d v_e1_d
 rename gold_ls_v_e1.v v_e1_v
+rename in_u_hold_lsu.copy0_q.q hold0_q
+rename in_u_hold_lsu.copy1_q.q hold1_q
+rename in_u_hold_lsu.copy2_q.q hold2_q
+rename gold_u_hold_lsu.copy0_q.d hold0_d
+rename gold_u_hold_lsu.copy1_q.d hold1_d
+rename gold_u_hold_lsu.copy2_q.d hold2_d
 cd ..
 
 # Logic outside the cone of the bank set is merged between the copies, which

@@ -4,7 +4,10 @@ module mutant_37_lsu (
     input        rst_n,
     input        v_e1_q,       // E1 valid of both copies
     input [15:0] gold_bank_q,
-    input [15:0] gate_bank_q
+    input [15:0] gate_bank_q,
+    input        hold0_q,      // copies of the E1 hold
+    input        hold1_q,
+    input        hold2_q
 );
 
   wire        trigger;
@@ -15,6 +18,9 @@ module mutant_37_lsu (
   wire [15:0] gate_bank_d;
   wire [15:0] gold_core_bank;
   wire [15:0] gate_core_bank;
+  wire        hold0_d;
+  wire        hold1_d;
+  wire        hold2_d;
 
   // The script builds the pair from both trees. Its other inputs, the unit's
   // inputs and every other register, are left open, so each is one free value
@@ -27,6 +33,9 @@ module mutant_37_lsu (
       .gold_bank_alias_q  (gold_bank_q),
       .gate_bank_q        (gate_bank_q),
       .gate_bank_alias_q  (gate_bank_q),
+      .hold0_q            (hold0_q),
+      .hold1_q            (hold1_q),
+      .hold2_q            (hold2_q),
       .trigger            (trigger),
       .gold_ls_core_req_e1(gold_req),
       .v_e1_d             (v_e1_d),
@@ -34,15 +43,21 @@ module mutant_37_lsu (
       .gold_bank_d        (gold_bank_d),
       .gate_bank_d        (gate_bank_d),
       .gold_core_bank     (gold_core_bank),
-      .gate_core_bank     (gate_core_bank)
+      .gate_core_bank     (gate_core_bank),
+      .hold0_d            (hold0_d),
+      .hold1_d            (hold1_d),
+      .hold2_d            (hold2_d)
   );
 
   // STEP
-  // The bank sets may differ only while E1 is empty, which reset makes true.
-  // The step must keep that, keep every other register and output alike, and
-  // show a request only with equal bank sets.
+  // The bank sets may differ only while E1 is empty, which reset makes true,
+  // and no copy of the hold is set while E1 is empty. The step must keep
+  // both, keep every other register and output alike, and show a request only
+  // with equal bank sets.
   always @* begin
     assume (gold_bank_q == gate_bank_q || !v_e1_q);
+    assume (!(hold0_q || hold1_q || hold2_q) || v_e1_q);
+    assert (!rst_n || !(hold0_d || hold1_d || hold2_d) || v_e1_d);
     assert (!trigger);
     assert (!v_e1_v);
     assert (!rst_n || gold_bank_d == gate_bank_d || !v_e1_d);
