@@ -1486,8 +1486,12 @@ E1 so the relation holds in the first cycle, is argued from the reset value of
 ``ls_v_e1``, which the step task asserts, and is not a separate run. Registers
 without a reset are taken to power up alike in both copies. The E1 slot-valid
 output is a second name of the E1 valid flop, so the wrapper ties its value
-input to the E1 valid. The proof passed in 142 s with
-``JOBS=2 bash dv/scripts/mutants.sh run 37``.
+input to the E1 valid. Because the R request takes the E1 bank set while the
+E1 hold is set, the step also assumes that no copy of the hold is set while
+E1 is empty, and asserts that the next state keeps that. The proof passed in
+142 s with ``JOBS=2 bash dv/scripts/mutants.sh run 37`` before the hold
+became a flop. With the hold step it passed on a copy of the load-store
+unit with the registered hold.
 
 .. list-table::
    :header-rows: 1
