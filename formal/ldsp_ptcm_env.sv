@@ -5,7 +5,7 @@ module ldsp_ptcm_env (
     input logic        own_req,       // fetch's own read, from its registers
     input logic        own_pair,
     input logic [10:0] own_line,
-    input logic        fe_xfer_f1,
+    input logic        claim,         // a transfer is in R
     input logic        taken,         // the late redirect from R
     input logic [10:0] target_line,
     input logic        fe_replay_f1,
@@ -46,23 +46,19 @@ module ldsp_ptcm_env (
   logic [  7:0] pt_scr_syn;
 
   // FETCH REQUEST
-  // Fetch's own read is ranked a cycle ahead and a taken transfer in R only
-  // picks the rows of banks already granted to fetch. Fetch sends the
-  // even-bank row with the line, as its own checker asserts.
+  // The request and its two-line flag are known early, from fetch's own read
+  // and the transfer in R. A taken transfer only replaces the line. Fetch
+  // sends the even-bank row with the line, as its own checker asserts.
   logic         fe_req_f1;
   logic         fe_redirect_f1;
   logic [ 10:0] fe_line_f1;
   logic [  9:0] fe_row_f1;
-  logic         fe_own_req_f1;
-  logic         fe_own_pair_f1;
-  logic         fe_own_odd_f1;
+  logic         fe_seq_odd_f1;
 
-  assign fe_own_req_f1 = own_req;
-  assign fe_own_pair_f1 = own_pair;
-  assign fe_own_odd_f1 = own_line[0];
-  assign fe_req_f1 = taken || own_req;
-  assign fe_redirect_f1 = taken || (own_req && own_pair);
+  assign fe_req_f1 = claim || own_req;
+  assign fe_redirect_f1 = claim || (own_req && own_pair);
   assign fe_line_f1 = taken ? target_line : own_line;
+  assign fe_seq_odd_f1 = own_line[0];
   assign fe_row_f1 = fe_line_f1[10:1] + {9'd0, fe_line_f1[0]};
 
   ldsp_ptcm u_ptcm (.*);
@@ -77,9 +73,9 @@ module ldsp_ptcm_env (
   end
 
   // PORT RULES
-  // Only a bundle flagged in D as a transfer can redirect from R.
+  // Only a transfer in R can redirect.
   always_comb begin
-    if (started_q && taken) assume (fe_xfer_f1);
+    if (started_q && taken) assume (claim);
   end
 
   // A DMA beat stays until granted. The specification's bound holds under
