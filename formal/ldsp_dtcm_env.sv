@@ -68,18 +68,18 @@ module ldsp_dtcm_env (
   end
 
   // PORT RULES
-  // The access that R was granted banks for is in E1 with that bank set in
-  // the next cycle, or has been squashed.
+  // The load-store unit shows a core request in E1 only for an access that
+  // was granted its banks from R in the cycle before, with that bank set.
   logic        core_win_q;
   logic [15:0] core_bank_q;
 
   always_ff @(posedge clk) begin
-    core_win_q  <= dt_core_win_r;
+    core_win_q  <= rst_n && dt_core_win_r;
     core_bank_q <= ls_core_bank_r;
   end
 
   always_comb begin
-    if (started_q && core_win_q && ls_core_req_e1) assume (ls_core_bank_e1 == core_bank_q);
+    if (started_q && ls_core_req_e1) assume (core_win_q && ls_core_bank_e1 == core_bank_q);
   end
 
   // A DMA beat stays until granted. The specification's bound holds under

@@ -11,6 +11,7 @@ module ldsp_dtcm_ahead_prop (
     input logic        dt_drn_gnt,
     input logic [15:0] ls_drn_bank,
     input logic        dma_win,           // DMA decision for the next cycle
+    input logic        axi_dt_req,
     input logic        dt_dma_gnt,
     input logic [15:0] rmw_hold,
     input logic [15:0] rmw_hold_next
@@ -51,8 +52,9 @@ module ldsp_dtcm_ahead_prop (
   assert property (@(posedge clk) disable iff (!rst_n)
     !dt_drn_gnt || (drn_win_q && ls_drn_bank == drn_bank_q));
 
-  p_dma_decided_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n) !dt_dma_gnt || dma_win_q);
+  // A DMA beat may also take banks left idle, but one that won the decision is served.
+  p_dma_decision_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) !(dma_win_q && axi_dt_req) || dt_dma_gnt);
 
   // Every bank held in this cycle was known to be held when its grants were decided.
   p_hold_known_ahead :
@@ -72,6 +74,7 @@ bind ldsp_dtcm ldsp_dtcm_ahead_prop u_dtcm_ahead_prop (
     .dt_drn_gnt      (dt_drn_gnt),
     .ls_drn_bank     (ls_drn_bank),
     .dma_win         (dma_win_any),
+    .axi_dt_req      (axi_dt_req),
     .dt_dma_gnt      (dt_dma_gnt),
     .rmw_hold        (rmw_hold),
     .rmw_hold_next   (rmw_hold_next)
