@@ -1805,16 +1805,18 @@ SRAM macro outputs, and covers that show each bound is reached.
        the granted requesters and the read-modify-write writes, the core
        access and the drain get each of their banks at the row they asked
        for or none, a held bank goes to nobody else, and no DMA beat waits
-       16 cycles. With ``ldsp_dtcm_ahead_prop``, every core, drain and DMA
-       grant comes from the decision of the cycle before (the core with the
-       bank set R asked for, the drain with the banks of the head it saw),
-       and every bank held in a cycle was known to be held when that cycle's
-       grants were decided
+       16 cycles. With ``ldsp_dtcm_ahead_prop``, every core and drain grant
+       comes from the decision of the cycle before (the core with the bank
+       set R asked for, the drain with the banks of the head it saw), a DMA
+       beat that won the decision is granted in the next cycle, and every
+       bank held in a cycle was known to be held when that cycle's grants
+       were decided
      - ``ldsp_dtcm`` alone. Core, drain, DMA and scrubber requests are free,
-       and a DMA beat keeps its fields until granted. An access granted from
-       R is in E1 in the next cycle with the same bank set, or has been
-       squashed. The scrubber's position moves only on its grant, and its
-       request may drop at any time. Without upsets no read
+       and a DMA beat keeps its fields until granted. The load-store unit
+       shows a core request in E1 only for an access that was granted its
+       banks from R in the cycle before, with that bank set. The scrubber's
+       position moves only on its grant, and its request may drop at any
+       time. Without upsets no read
        finds a correctable word and nothing asks for a repair or an
        injection. The ``upsets`` task adds correctable reads and repairs and
        injections, each held until granted and at least 8 cycles after the
@@ -1826,10 +1828,10 @@ SRAM macro outputs, and covers that show each bound is reached.
        and write, no DMA beat waits 16 cycles, and an overdue beat keeps
        injections and repair-client writes off both banks and is granted
        once its bank is free and no replay or sequencer repair goes first
-     - ``ldsp_ptcm`` alone, with the same rules. Fetch's own read, its
-       two-line flag and the transfer flag of R are free, and a taken
-       redirect comes only with the transfer flag and replaces fetch's own
-       line, as the fetch unit forms them. A replay fetch is presented
+     - ``ldsp_ptcm`` alone, with the same rules. Fetch's request and its
+       two-line flag come early from fetch's own read and the transfer in
+       R, and a taken transfer only replaces the line, as the fetch unit
+       forms them. A replay fetch is presented
        from the cycle after ``cm_replay`` until it is granted, as the fetch
        unit does, and in the ``upsets`` task replays come at least 8 cycles
        apart.
