@@ -1,5 +1,5 @@
 -- The F1 to C pipeline of one fixed loop program, one clock per "cycle"
--- rule. To finish in about three minutes it leaves out bundles longer than one
+-- rule. To finish within five minutes it leaves out bundles longer than one
 -- syllable (a line holds two, so no bundle crosses a line or straddles a
 -- loop end), a fetch buffer deeper than two lines, values beyond modulo 2
 -- (one scalar register and one accumulator carry the data), more than one
