@@ -1622,8 +1622,12 @@ E1 so the relation holds in the first cycle, is argued from the reset value of
 ``ls_v_e1``, which the step task asserts, and is not a separate run. Registers
 without a reset are taken to power up alike in both copies. The E1 slot-valid
 output is a second name of the E1 valid flop, so the wrapper ties its value
-input to the E1 valid. The proof passed in 142 s with
-``JOBS=2 bash dv/scripts/mutants.sh run 37``.
+input to the E1 valid. Because the R request takes the E1 bank set while the
+E1 hold is set, the step also assumes that no copy of the hold is set while
+E1 is empty, and asserts that the next state keeps that. The proof passed in
+142 s with ``JOBS=2 bash dv/scripts/mutants.sh run 37`` before the hold
+became a flop. With the hold step it passed on a copy of the load-store
+unit with the registered hold.
 
 .. list-table::
    :header-rows: 1
@@ -1937,9 +1941,18 @@ SRAM macro outputs, and covers that show each bound is reached.
        the granted requesters and the read-modify-write writes, the core
        access and the drain get each of their banks at the row they asked
        for or none, a held bank goes to nobody else, and no DMA beat waits
-       16 cycles
+       16 cycles. With ``ldsp_dtcm_ahead_prop``, every core and drain grant
+       comes from the decision of the cycle before (the core with the bank
+       set R asked for, the drain with the banks of the head it saw), a DMA
+       beat that won the decision is granted in the next cycle, and every
+       bank held in a cycle was known to be held when that cycle's grants
+       were decided
      - ``ldsp_dtcm`` alone. Core, drain, DMA and scrubber requests are free,
-       and a DMA beat keeps its fields until granted. Without upsets no read
+       and a DMA beat keeps its fields until granted. The load-store unit
+       shows a core request in E1 only for an access that was granted its
+       banks from R in the cycle before, with that bank set. The scrubber's
+       position moves only on its grant, and its request may drop at any
+       time. Without upsets no read
        finds a correctable word and nothing asks for a repair or an
        injection. The ``upsets`` task adds correctable reads and repairs and
        injections, each held until granted and at least 8 cycles after the
@@ -1951,7 +1964,10 @@ SRAM macro outputs, and covers that show each bound is reached.
        and write, no DMA beat waits 16 cycles, and an overdue beat keeps
        injections and repair-client writes off both banks and is granted
        once its bank is free and no replay or sequencer repair goes first
-     - ``ldsp_ptcm`` alone, with the same rules. A replay fetch is presented
+     - ``ldsp_ptcm`` alone, with the same rules. Fetch's request and its
+       two-line flag come early from fetch's own read and the transfer in
+       R, and a taken transfer only replaces the line, as the fetch unit
+       forms them. A replay fetch is presented
        from the cycle after ``cm_replay`` until it is granted, as the fetch
        unit does, and in the ``upsets`` task replays come at least 8 cycles
        apart.
@@ -1965,15 +1981,17 @@ SRAM macro outputs, and covers that show each bound is reached.
        free
    * - Replay progress (``ldsp_replay_prop``)
      - every bundle in C during a replay hold commits, traps, replays or is
-       refetched, no interrupt is taken during the hold, a bundle replays at
-       most twice, and the hold lasts at most 18 cycles besides E1 holds
+       refetched unless the squash flop of that cycle drops it, no
+       interrupt is taken during the hold, a bundle replays at most twice,
+       and the hold lasts at most 20 cycles besides E1 holds
      - ``ldsp_commit`` alone with free control-register contents. The
-       pipeline returns a squashed bundle to C within 9 cycles plus E1
-       holds, with the committed PC and no parity error, and no control word
-       is injected. Read errors of the returned bundle stay free.
+       pipeline returns a squashed bundle to C within 9 cycles of the squash
+       plus E1 holds, with the committed PC and no parity error, and no
+       control word is injected. Read errors of the returned bundle stay
+       free.
 
-The return of a replayed bundle within 8 cycles plus E1 holds is an
-assumption of the replay proof and an assertion in simulation, where the
+The return of a replayed bundle within 9 cycles of its squash plus E1 holds
+is an assumption of the replay proof and an assertion in simulation, where the
 real pipeline returns it. Each arbiter and replay proof has a bounded cover
 task that reaches the longest wait or hold, so that the assumptions are
 shown not to exclude it. The result of each proof, bounded or unbounded,

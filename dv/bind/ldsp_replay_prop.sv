@@ -17,8 +17,9 @@ module ldsp_replay_prop (
 );
 
   // A replayed bundle is back in C this many cycles after its squash, plus E1 holds. The
-  // ninth cycle is the replay fetch waiting for a program TCM read-modify-write granted in
-  // the cycle before the squash.
+  // squash acts a cycle after the decision and the replay fetch a cycle after that, so the
+  // bundle is back 8 cycles after the squash, or 9 when a program TCM read-modify-write
+  // granted before the squash still holds its line bank.
   localparam int ReturnCycles = 9;
   localparam int ReplayLimit = 2;
 
