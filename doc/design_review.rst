@@ -7,7 +7,12 @@ specification. DR-1 to DR-12 came from the review of the first architecture,
 DR-13 to DR-18 from the review of the changes that followed, and DR-19 to
 DR-25 from the review of the replay, repair, scrubber and injection plan, and
 DR-26 to DR-34 from the review of the pipeline and arbiter changes made for
-64 MHz timing. The last
+64 MHz timing. DR-35 to DR-39 came from the review of the plan that moves the
+hold, squash, grant and issue decisions onto flops (bank decisions a cycle
+ahead, the registered store-buffer head, the buffer between D and R, the
+registered squash and replay, voted copies of the hold and squash), and
+DR-40 to DR-47 from a second review of the same plan, in which the reviewer
+worked the cases cycle by cycle and recomputed the budgets. The last
 column names the test or run that covers each one: a top-level test of
 ``dv/tests/ldsp_tests.list``, a unit testbench under ``dv/unit``, or a
 Murphi model, which also checks the rule that the fix replaced and finds the
@@ -333,3 +338,143 @@ failing case with it.
        wait bound is then 15 cycles, proved with upsets.
      - ``formal_ldsp_ptcm_arb_upsets`` (depth 32), ``replay_ptcm_dma``,
        ``ptdma_replay_storm``
+   * - DR-35
+     - Bundle k stores to word p and k + 1 loads p. With the bank decision
+       made in R, the load's overlap check sees the store buffer without
+       k's entry, which is only written at the end of that cycle, so the
+       load reads the old word and commits it.
+     - high
+     - The overlap and free-entry checks made in R also count the store in
+       E1 from its E1 registers.
+     - ``timing_store_load``, ``timing_store_load_full``,
+       ``model/ldsp_bankword.m`` (its old-rule constant finds the case)
+   * - DR-36
+     - A scrubber read-modify-write holds a program TCM line bank from t to
+       t + 2, the repair of a fetched word then holds it to t + 5, and the
+       replay's redirect read waits behind both, so one correctable program
+       word costs 13 or 14 cycles.
+     - high
+     - The replay's redirect read ranks above its own repair, and the repair
+       starts only after that read, because the fetch buffer substitutes the
+       corrected word.
+     - ``timing_ptcm_hold``, ``replay_ptcm_dma``, ``formal_ldsp_ptcm_arb_upsets``
+   * - DR-37
+     - X replays on a correctable r5. With the squash registered, X + 1
+       reaches C in the next cycle with the same flag, or with an interrupt
+       pending, and C takes a second replay or the interrupt with the PC of
+       X + 1 saved. X never runs again and the log shows two corrections for
+       one upset.
+     - medium
+     - The squash flop masks every outcome of C in its cycle (commit,
+       replay, repair, refetch, trap, interrupt and halt entry, log and
+       counters), and the interrupt and halt wait of a replay starts with
+       the decision.
+     - ``timing_double_read``, ``timing_dr_irq``, ``ctrl_replay_hold``,
+       ``model/ldsp_pipeline.m`` (its old-rule constant finds the case)
+   * - DR-38
+     - One upset sets the vector ALU's copy of the E1 hold while the other
+       copies are clear, so bundle k's vector operation stays in E1 and
+       travels on with k + 1. Every parity is valid and the PC check passes,
+       so both bundles commit wrong results. A flipped copy of the squash
+       splits a bundle the same way.
+     - high
+     - Every copy of the hold and the squash, and the replay and repair
+       request flops, is a voted triple. Stage and slot valid bits sit
+       inside their stage's parity, and the parity check in C is not
+       qualified by a valid bit.
+     - ``tmr_squash_copies``, ``tmr_hold_copies``, ``tmr_replay_repair``,
+       ``tmr_valid_bits``, ``dv/unit/ctrl``, ``dv/unit/tmr``
+   * - DR-39
+     - The taken branch must drive the program TCM address in its own R
+       cycle, and the load-store address formed in R must reach the data
+       TCM's bank decision. Both cross units late in the cycle, so an SDC
+       that treats every unit input as early passes each unit run while the
+       real path is never timed.
+     - high
+     - These two paths are the named exceptions to the flop-to-flop rule.
+       The program TCM decides its redirect grant a cycle ahead from the
+       transfer in R, so only the target select is late, and the layout SDC
+       gives the ports on both paths their own delays from a stated split of
+       the period.
+     - ``make unit-timing`` on ``ldsp_fetch``, ``ldsp_ptcm``, ``ldsp_lsu``
+       and ``ldsp_dtcm`` (``doc/timing.rst``)
+   * - DR-40
+     - P replays on a correctable data word. In the squash cycle, S (a store
+       four bundles behind P) is in E1 and takes a store-buffer entry, and a
+       taken branch B behind it redirects from R. If either acts, a squashed
+       store stays in the buffer or fetch follows B instead of the restart.
+     - high
+     - Each unit's own squash copy flushes its stages in that cycle. Issue
+       does not issue, the load-store unit withdraws its R bank request and
+       allocates nothing, and the restart from C ranks above a redirect from
+       R in fetch.
+     - ``dr2_squash_side_effects``, ``timing_branch_squash``,
+       ``redirect_squash``, assertions in ``ldsp_fetch_sva``
+   * - DR-41
+     - The drain is granted entry k for the next cycle and the head register
+       moves on to k + 1, so the write of k in that cycle finds k + 1's rows
+       and bank set. Holding the head until the write instead halves the
+       drain rate.
+     - high
+     - The store buffer registers the head entry and the one behind it, each
+       with its own check bits, so whole-word entries drain one per cycle.
+     - ``dr2_drain_rate``, ``mem_store_buffer``, ``dv/unit/lsu``
+   * - DR-42
+     - P's vector load flags a correctable word in bank b while a scrubber
+       read-modify-write holds b. A partial DMA write and a DMA read to b
+       arrive after the detection, rank above the core access once they
+       have lost, and run ahead of the replayed load, which then commits 13
+       cycles late.
+     - high
+     - Not fixed. The proposed fix keeps new DMA beats and the scrubber off
+       a bank with a pending repair until the replayed access is granted.
+       Listed in the known issues.
+     - ``dr2_dtcm_repair_dma`` (fails, 13 cycles)
+   * - DR-43
+     - A fetched word of bundle A in line L is corrected, and the program TCM
+       repair of L then holds its bank while the bundle behind A needs line
+       L + 2 from the same bank, so that bundle commits late.
+     - medium
+     - None in the RTL. The repair starts only after the replay's redirect
+       read, and the measured worst case stays inside the limit.
+     - ``dr2_ptcm_repair_next``, ``timing_ptcm_hold``
+   * - DR-44
+     - The bank grants are now flops. An upset that moves a bank's grant to
+       another requester makes the bank read or write the wrong word, and
+       the code checks it as valid.
+     - high
+     - Partly fixed. The core grant is carried by the voted hold copies, and
+       the repair, rewrite, fix, injection and drain grants back off any bank
+       that the E1 access or a held write is using, so one upset can delay a
+       requester but cannot put two on one bank. The grant flops themselves
+       are not voted, which is listed in the known issues.
+     - ``dv/bind/ldsp_dtcm_sva.sv`` (one owner per bank), ``tmr_hold_copies``
+   * - DR-45
+     - A branch waits in the D to R buffer behind a stalled bundle. A
+       redirect grant made from the branch while it is in the buffer is
+       wasted, and none is made in the cycle the branch resolves, so the
+       branch costs three cycles under program TCM DMA traffic.
+     - medium
+     - Fetch asks for the two-line read only while the transfer is in R,
+       from decode's R registers, so the grant always belongs to the bundle
+       that resolves.
+     - ``dr2_branch_in_buffer``, ``timing_dr_redirect``
+   * - DR-46
+     - With the parity check in C no longer qualified by a valid bit, a
+       squash that only clears the valid bits leaves bubbles with bad
+       parity, and C refetches on every one of them.
+     - medium
+     - Every bubble made by a squash or behind a held E1 takes parity from
+       its own fields, and every field under a stage parity resets to a
+       consistent value.
+     - ``dr2_bubble_parity``, ``tmr_valid_bits``, ``inject_pipe``
+   * - DR-47
+     - A core access or drain that is granted whole or not at all, and
+       blocked on one bank, still denies its other banks to DMA beats. Those
+       beats then rank as having lost, and beats on both channels can keep
+       the drain or the core access from ever winning.
+     - medium
+     - A DMA beat that finds its bank idle after the decision takes it in
+       its own cycle. The bank-word model bounds the wait of the core access
+       and the drain at 9 cycles beside the DMA bound.
+     - ``dr2_dma_starve``, ``model/ldsp_bankword.m``

@@ -28,8 +28,9 @@ module ldsp_cover (
     input logic [  2:0] dec_vwr_en_r,
     // E1 holds
     input logic         ls_hold_e1,
-    input logic         overlap_block_e1,
-    input logic         full_block_e1,
+    input logic         overlap_block_next,
+    input logic         full_block_next,
+    input logic         bank_lost_next,
     input logic         ls_core_req_e1,
     input logic         dt_core_gnt_e1,
     // Accumulator forwarding
@@ -167,12 +168,12 @@ module ldsp_cover (
   endgroup
 
   // Last writer of each register, by issue number
-  logic [7:0] issued_q;
-  logic [1:0] scalar_writer_q[32];
-  logic [7:0] scalar_when_q[32];
+  logic [ 7:0] issued_q;
+  logic [ 1:0] scalar_writer_q[32];
+  logic [ 7:0] scalar_when_q  [32];
   logic [31:0] scalar_known_q;
-  logic [1:0] vector_writer_q[16];
-  logic [7:0] vector_when_q[16];
+  logic [ 1:0] vector_writer_q[16];
+  logic [ 7:0] vector_when_q  [16];
   logic [15:0] vector_known_q;
 
   function automatic int scalar_consumer(int port);
@@ -192,16 +193,16 @@ module ldsp_cover (
       issued_q <= issued_q + 8'd1;
       for (int port = 0; port < 4; port++) begin
         if (dec_swr_en_r[port]) begin
-          scalar_known_q[dec_swr_idx_r[5*port+:5]] <= 1'b1;
+          scalar_known_q[dec_swr_idx_r[5*port+:5]]  <= 1'b1;
           scalar_writer_q[dec_swr_idx_r[5*port+:5]] <= 2'(port);
-          scalar_when_q[dec_swr_idx_r[5*port+:5]] <= issued_q;
+          scalar_when_q[dec_swr_idx_r[5*port+:5]]   <= issued_q;
         end
       end
       for (int port = 0; port < 3; port++) begin
         if (dec_vwr_en_r[port]) begin
-          vector_known_q[dec_vwr_idx_r[4*port+:4]] <= 1'b1;
+          vector_known_q[dec_vwr_idx_r[4*port+:4]]  <= 1'b1;
           vector_writer_q[dec_vwr_idx_r[4*port+:4]] <= 2'(port);
-          vector_when_q[dec_vwr_idx_r[4*port+:4]] <= issued_q;
+          vector_when_q[dec_vwr_idx_r[4*port+:4]]   <= issued_q;
         end
       end
     end
@@ -230,7 +231,22 @@ module ldsp_cover (
   end
 
   // E1 HOLDS
-  wire bank_denied = ls_core_req_e1 && !dt_core_gnt_e1;
+  // The reasons are decided in the cycle before the hold, so they are registered here.
+  logic overlap_block_e1;
+  logic full_block_e1;
+  logic bank_denied;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      overlap_block_e1 <= 1'b0;
+      full_block_e1 <= 1'b0;
+      bank_denied <= 1'b0;
+    end else begin
+      overlap_block_e1 <= overlap_block_next;
+      full_block_e1 <= full_block_next;
+      bank_denied <= bank_lost_next;
+    end
+  end
 
   covergroup cg_hold @(posedge clk iff (rst_n && ls_hold_e1));
     cp_overlap: coverpoint overlap_block_e1 {bins hold = {1'b1};}
@@ -240,14 +256,13 @@ module ldsp_cover (
 
   // ACCUMULATOR FORWARDING
   covergroup cg_acc_forward @(posedge clk iff rst_n);
-    cp_e2_read: coverpoint {producer_e3_e2, producer_c_e2} iff (acc_read_e2) {
-      bins file = {2'b00};
-      bins from_c = {2'b01};
-      bins from_e3 = {2'b10, 2'b11};
+    cp_e2_read: coverpoint {
+      producer_e3_e2, producer_c_e2
+    } iff (acc_read_e2) {
+      bins file = {2'b00}; bins from_c = {2'b01}; bins from_e3 = {2'b10, 2'b11};
     }
     cp_e3_accumulate: coverpoint forward_c_e3 iff (accumulate_e3) {
-      bins operand = {1'b0};
-      bins from_c = {1'b1};
+      bins operand = {1'b0}; bins from_c = {1'b1};
     }
   endgroup
 
@@ -344,10 +359,10 @@ endmodule
 
 // Forward sources at each consumer of one forward bus, with the E1 hold.
 module ldsp_cover_forward #(
-    parameter int NSRC = 9,
-    parameter int NCON = 6,
+    parameter int NSRC  = 9,
+    parameter int NCON  = 6,
     parameter int IDX_W = 5,
-    parameter int KIND = 0  // 0 scalar in R, 1 scalar in E1, 2 vector in E1
+    parameter int KIND  = 0   // 0 scalar in R, 1 scalar in E1, 2 vector in E1
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -475,7 +490,9 @@ module ldsp_cover_dtcm (
     cp_core_dma: coverpoint (core & dma) != 0 {bins hit = {1'b1};}
     // No core and repair pair: the repair of a replayed bundle's word is granted by t + 3,
     // and E1 stays empty from the squash at t until the replayed bundle arrives at t + 5.
-    cp_core_scrub: coverpoint (core & scrub) != 0 {bins hit = {1'b1};}
+    cp_core_scrub: coverpoint (core & scrub) != 0 {
+      bins hit = {1'b1};
+    }
     cp_core_hold: coverpoint (core & hold) != 0 {bins hit = {1'b1};}
     cp_drain_dma: coverpoint (drain & dma) != 0 {bins hit = {1'b1};}
     cp_drain_repair: coverpoint (drain & repair) != 0 {bins hit = {1'b1};}
@@ -542,7 +559,9 @@ module ldsp_cover_ptcm (
     cp_repair_hold: coverpoint (rep_hit & hold) != 0 {bins hit = {1'b1};}
     // The walk presents its read only in a cycle in which no fetch, DMA beat or repair asks
     // for the program TCM, so it meets nothing but a held bank.
-    cp_scrub_hold: coverpoint (scr_hit & hold) != 0 {bins hit = {1'b1};}
+    cp_scrub_hold: coverpoint (scr_hit & hold) != 0 {
+      bins hit = {1'b1};
+    }
   endgroup
 
   cg_ptcm_arbiter cg_ptcm_arbiter_i = new;
@@ -550,87 +569,88 @@ module ldsp_cover_ptcm (
 endmodule
 
 bind ldsp_core ldsp_cover u_cover (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .fe_v_d          (fe_v_d),
-    .dec_take_d      (dec_take_d),
-    .fe_syl_d        (fe_syl_d),
-    .fe_len_d        (fe_len_d),
-    .iss_issue_r     (iss_issue_r),
-    .dec_v_r         (dec_v_r),
-    .dec_lpend_r     (dec_lpend_r),
-    .dec_sb_v_r      (dec_sb_v_r),
-    .dec_sb_syl_r    (dec_sb_syl_r),
-    .dec_ls_v_r      (dec_ls_v_r),
-    .dec_ls_syl_r    (dec_ls_syl_r),
-    .dec_vm_v_r      (dec_vm_v_r),
-    .dec_vm_syl_r    (dec_vm_syl_r),
-    .dec_va_v_r      (dec_va_v_r),
-    .dec_va_syl_r    (dec_va_syl_r),
-    .dec_srd_idx_r   (dec_srd_idx_r),
-    .dec_srd_en_r    (dec_srd_en_r),
-    .dec_swr_idx_r   (dec_swr_idx_r),
-    .dec_swr_en_r    (dec_swr_en_r),
-    .dec_vrd_idx_r   (dec_vrd_idx_r),
-    .dec_vrd_en_r    (dec_vrd_en_r),
-    .dec_vwr_idx_r   (dec_vwr_idx_r),
-    .dec_vwr_en_r    (dec_vwr_en_r),
-    .ls_hold_e1      (ls_hold_e1),
-    .overlap_block_e1(u_lsu.overlap_block_e1),
-    .full_block_e1   (u_lsu.full_block_e1),
-    .ls_core_req_e1  (ls_core_req_e1),
-    .dt_core_gnt_e1  (dt_core_gnt_e1),
-    .acc_read_e2     (iss_v_e2 && u_vmac.vm_v_e2 && u_vmac.vm_ctl_e2[1]),
-    .producer_e3_e2  (u_vmac.producer_e3_e2),
-    .producer_c_e2   (u_vmac.producer_c_e2),
-    .accumulate_e3   (iss_v_e3 && u_vmac.vm_v_e3 && u_vmac.vm_ctl_e3[1]),
-    .forward_c_e3    (u_vmac.forward_c_e3),
-    .cm_commit_c     (cm_commit_c),
-    .cm_squash       (cm_squash),
-    .back0           (u_commit.back0),
-    .back1           (u_commit.back1),
-    .end0            (u_commit.end0),
-    .end1            (u_commit.end1),
-    .sc_taken_c      (sc_taken_c),
-    .sc_loop_set_c   (sc_loop_set_c),
-    .sc_loop_cnt_c   (sc_loop_cnt_c),
-    .cm_trc_trap     (cm_trc_trap),
-    .cm_trc_irq      (cm_trc_irq),
-    .cm_trc_cause    (cm_trc_cause),
-    .cm_fatal_ev     (cm_fatal_ev),
-    .take_halt       (u_commit.take_halt),
-    .sync_halt       (sync_halt),
-    .apb_halt_req    (apb_halt_req),
-    .sc_halt_c       (sc_halt_c),
-    .stbuf_full      (u_lsu.stbuf_full),
-    .ls_drn_req      (ls_drn_req),
-    .ls_drn_urgent   (ls_drn_urgent),
-    .dt_drn_gnt      (dt_drn_gnt),
-    .awvalid         (s_axi_awvalid),
-    .awready         (s_axi_awready),
-    .awburst         (s_axi_awburst),
-    .awsize          (s_axi_awsize),
-    .arvalid         (s_axi_arvalid),
-    .arready         (s_axi_arready),
-    .arburst         (s_axi_arburst),
-    .arsize          (s_axi_arsize),
-    .wvalid          (s_axi_wvalid),
-    .wready          (s_axi_wready),
-    .wstrb           (s_axi_wstrb),
-    .bvalid          (s_axi_bvalid),
-    .bready          (s_axi_bready),
-    .bresp           (s_axi_bresp),
-    .rvalid          (s_axi_rvalid),
-    .rready          (s_axi_rready),
-    .rresp           (s_axi_rresp),
-    .dt_poison_ev    (|(dt_rmw_ev[1:0] & dt_rmw_ue[1:0])),
-    .pt_poison_ev    (u_ptcm.pt_poison_ev),
-    .axi_err_valid   (axi_err_valid),
-    .axi_err_ue      (axi_err_ue),
-    .axi_dt_we       (axi_dt_we),
-    .elog_overflow   (u_errctl.elog_overflow_q),
-    .trec_overflow   (u_errctl.trec_overflow_q),
-    .ec_errcnt       (ec_errcnt)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .fe_v_d            (fe_v_d),
+    .dec_take_d        (dec_take_d),
+    .fe_syl_d          (fe_syl_d),
+    .fe_len_d          (fe_len_d),
+    .iss_issue_r       (iss_issue_r),
+    .dec_v_r           (dec_v_r),
+    .dec_lpend_r       (dec_lpend_r),
+    .dec_sb_v_r        (dec_sb_v_r),
+    .dec_sb_syl_r      (dec_sb_syl_r),
+    .dec_ls_v_r        (dec_ls_v_r),
+    .dec_ls_syl_r      (dec_ls_syl_r),
+    .dec_vm_v_r        (dec_vm_v_r),
+    .dec_vm_syl_r      (dec_vm_syl_r),
+    .dec_va_v_r        (dec_va_v_r),
+    .dec_va_syl_r      (dec_va_syl_r),
+    .dec_srd_idx_r     (dec_srd_idx_r),
+    .dec_srd_en_r      (dec_srd_en_r),
+    .dec_swr_idx_r     (dec_swr_idx_r),
+    .dec_swr_en_r      (dec_swr_en_r),
+    .dec_vrd_idx_r     (dec_vrd_idx_r),
+    .dec_vrd_en_r      (dec_vrd_en_r),
+    .dec_vwr_idx_r     (dec_vwr_idx_r),
+    .dec_vwr_en_r      (dec_vwr_en_r),
+    .ls_hold_e1        (ls_hold_e1),
+    .overlap_block_next(u_lsu.overlap_block_next),
+    .full_block_next   (u_lsu.full_block_next),
+    .bank_lost_next    (u_lsu.next_read && !u_lsu.next_blocked && !u_lsu.dt_core_win_r),
+    .ls_core_req_e1    (ls_core_req_e1),
+    .dt_core_gnt_e1    (dt_core_gnt_e1),
+    .acc_read_e2       (iss_v_e2 && u_vmac.vm_v_e2 && u_vmac.vm_ctl_e2[1]),
+    .producer_e3_e2    (u_vmac.producer_e3_e2),
+    .producer_c_e2     (u_vmac.producer_c_e2),
+    .accumulate_e3     (iss_v_e3 && u_vmac.vm_v_e3 && u_vmac.vm_ctl_e3[1]),
+    .forward_c_e3      (u_vmac.forward_c_e3),
+    .cm_commit_c       (cm_commit_c),
+    .cm_squash         (cm_squash),
+    .back0             (u_commit.back0),
+    .back1             (u_commit.back1),
+    .end0              (u_commit.end0),
+    .end1              (u_commit.end1),
+    .sc_taken_c        (sc_taken_c),
+    .sc_loop_set_c     (sc_loop_set_c),
+    .sc_loop_cnt_c     (sc_loop_cnt_c),
+    .cm_trc_trap       (cm_trc_trap),
+    .cm_trc_irq        (cm_trc_irq),
+    .cm_trc_cause      (cm_trc_cause),
+    .cm_fatal_ev       (cm_fatal_ev),
+    .take_halt         (u_commit.take_halt),
+    .sync_halt         (sync_halt),
+    .apb_halt_req      (apb_halt_req),
+    .sc_halt_c         (sc_halt_c),
+    .stbuf_full        (u_lsu.u_stbuf.full_o),
+    .ls_drn_req        (ls_drn_req),
+    .ls_drn_urgent     (ls_drn_urgent),
+    .dt_drn_gnt        (dt_drn_gnt),
+    .awvalid           (s_axi_awvalid),
+    .awready           (s_axi_awready),
+    .awburst           (s_axi_awburst),
+    .awsize            (s_axi_awsize),
+    .arvalid           (s_axi_arvalid),
+    .arready           (s_axi_arready),
+    .arburst           (s_axi_arburst),
+    .arsize            (s_axi_arsize),
+    .wvalid            (s_axi_wvalid),
+    .wready            (s_axi_wready),
+    .wstrb             (s_axi_wstrb),
+    .bvalid            (s_axi_bvalid),
+    .bready            (s_axi_bready),
+    .bresp             (s_axi_bresp),
+    .rvalid            (s_axi_rvalid),
+    .rready            (s_axi_rready),
+    .rresp             (s_axi_rresp),
+    .dt_poison_ev      (|(dt_rmw_ev[1:0] & dt_rmw_ue[1:0])),
+    .pt_poison_ev      (u_ptcm.pt_poison_ev),
+    .axi_err_valid     (axi_err_valid),
+    .axi_err_ue        (axi_err_ue),
+    .axi_dt_we         (axi_dt_we),
+    .elog_overflow     (u_errctl.elog_overflow_q),
+    .trec_overflow     (u_errctl.trec_overflow_q),
+    .ec_errcnt         (ec_errcnt)
 );
 
 bind ldsp_issue ldsp_cover_forward #(
