@@ -137,8 +137,8 @@ Note that an input-to-output path between two ordinary ports cannot meet the
 budgets (it arrives at 5.5 ns and must leave by 5.0 ns), because such a path
 breaks the rule it is derived from.
 
-The figures below are from ``make unit-timing`` on this revision, before the
-control paths are moved onto flops. Slacks are in ns, and the logic depth of
+The figures below are from ``make unit-timing`` on the revision before the
+control paths were moved onto flops. Slacks are in ns, and the logic depth of
 each worst path is given in parentheses.
 
 .. list-table::
@@ -238,6 +238,122 @@ budgets forbid. The worst of each:
   cycle's requests.
 - ``ldsp_commit``: ``iss_pc_c`` to the loop count ``cm_lc1`` (-8.27 ns), and
   the control registers to ``cm_rev_more`` through 58 cells (-7.18 ns).
+
+After the control redesign
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The same eight modules after the redesign (registered data TCM grants and E1
+hold copies, registered store-buffer head, the D to R buffer, the registered
+squash and replay, fetch requests from flops and the redirect grant decided
+from the transfer in R), again from ``make unit-timing`` with the same
+budgets:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 10 10 14 14 14 14
+
+   * - Module
+     - Cells
+     - Worst (ns)
+     - Failing
+     - Input to flop
+     - Flop to flop
+     - Flop to output
+     - Input to output
+   * - ``ldsp_fetch``
+     - 14,775
+     - -1.50
+     - 16
+     - 2.50 (14)
+     - 8.67 (28)
+     - -0.76 (26)
+     - -1.50 (5)
+   * - ``ldsp_ptcm``
+     - 4,484
+     - -3.75
+     - 5
+     - 2.96 (1)
+     - 7.43 (2)
+     - 0.58 (21)
+     - -3.75 (14)
+   * - ``ldsp_decode``
+     - 4,166
+     - -6.43
+     - 2
+     - 1.17 (20)
+     - 11.47 (20)
+     - 0.22 (0)
+     - -6.43 (4)
+   * - ``ldsp_issue``
+     - 42,422
+     - -3.49
+     - 1,706
+     - -1.39 (61)
+     - 4.31 (58)
+     - 0.95 (22)
+     - -3.49 (18)
+   * - ``ldsp_lsu``
+     - 57,208
+     - -3.40
+     - 690
+     - -0.57 (39)
+     - 5.20 (56)
+     - -1.83 (40)
+     - -3.40 (35)
+   * - ``ldsp_stbuf``
+     - 34,697
+     - -4.33
+     - 683
+     - 2.43 (38)
+     - 5.18 (52)
+     - -1.90 (33)
+     - -4.33 (20)
+   * - ``ldsp_dtcm``
+     - 36,172
+     - -9.30
+     - 100
+     - -1.41 (63)
+     - 3.96 (60)
+     - -3.93 (45)
+     - -9.30 (48)
+   * - ``ldsp_commit``
+     - 14,404
+     - -6.94
+     - 1,773
+     - 2.12 (42)
+     - 5.26 (50)
+     - -6.94 (58)
+     - -5.83 (30)
+
+Every path from a flop to a flop now meets the period inside each module,
+including the paths into the grant flops of the data TCM (3.96 ns of slack)
+and into the hold copies and store-buffer head registers of the load-store
+unit (5.20 ns). The paths that still fail are the ones that cross a module
+in one cycle:
+
+- ``ldsp_dtcm``: ``ls_core_req_e1`` to the core decision ``dt_core_win_r``
+  (-9.30 ns). The decision returns to the hold copies in the load-store unit,
+  so it is part of the late load-store path, but the SDC does not yet give
+  ``dt_core_win_r`` and the E1 request the late budget, so it is timed as an
+  ordinary port pair.
+- ``ldsp_lsu``: ``iss_sop_r`` to ``ls_core_req_r`` (-3.40 ns), which is the
+  late load-store path itself. Its share of the split (``iss_sop_r`` at
+  8.0 ns, ``ls_core_req_r`` out by 11.0 ns) is 3 ns, and the address, bank
+  set and overlap take 6.1 ns.
+- ``ldsp_decode``: ``sc_redirect_r`` to ``dec_take_d`` (-6.43 ns). The
+  taken branch still stops D in its own cycle.
+- ``ldsp_commit``: the control registers to ``cm_rev_more`` (-6.94 ns) and
+  ``iss_pc_c`` to ``cm_trc_next_pc`` (-5.83 ns). Both outputs feed only the
+  commit trace of the testbench, which ``make synth`` removes, but the unit
+  run keeps them.
+- ``ldsp_ptcm``: ``fe_replay_f1`` to the fetch grant ``pt_gnt_f1``
+  (-3.75 ns), a grant that returns to fetch in its own cycle.
+- ``ldsp_stbuf`` and ``ldsp_lsu``: the R overlap check (``check_word_i`` to
+  ``overlap_o``, -4.33 ns) and the store-buffer error outputs (-1.83 ns and
+  -1.90 ns).
+
+These figures have no wires, and the whole core has not been placed again
+after the redesign, so the paths between units have no new figure.
 
 Layout unit by unit
 -------------------
