@@ -450,6 +450,7 @@ module ldsp_tb;
   `include "ldsp_tests_audit.svh"
   `include "ldsp_tests_timing.svh"
   `include "ldsp_tests_review2.svh"
+  `include "ldsp_tests_tmr.svh"
 
   function automatic void prepare_memories(int seed);
     void'($urandom(seed));
@@ -485,6 +486,7 @@ module ldsp_tb;
     if (!known) audit_test(name, known);
     if (!known) timing_test(name, known);
     if (!known) review2_test(name, known);
+    if (!known) tmr_test(name, known);
     if (!known) fail($sformatf("unknown test %s", name));
   endtask
 

@@ -457,3 +457,196 @@ task automatic upset_ctrl(int word, logic [38:0] mask);
   u_core.u_commit.u_ctrl_regs.cm_creg_mem_q[word] =
       u_core.u_commit.u_ctrl_regs.cm_creg_mem_q[word] ^ mask;
 endtask
+
+// VOTED CONTROL FLOPS
+// Every triple is an ldsp_tmr_reg. Its bits are addressed by triple, bit of the triple and
+// flop (copy0_q to copy2_q). The hold copies exist only once the load-store unit produces
+// them, so their entries are compiled with LDSP_HOLD_COPIES and a test of them fails without.
+typedef struct {
+  string name;
+  int width;
+} tmr_triple_t;
+
+localparam int TMR_SQUASH_FIRST = 0;
+localparam int TMR_REQUEST_FIRST = 8;
+localparam int TMR_HOLD_FIRST = 11;
+`ifdef LDSP_HOLD_COPIES
+localparam int TMR_TRIPLES = 17;
+`else
+localparam int TMR_TRIPLES = 11;
+`endif
+
+tmr_triple_t tmr_triples[17] = '{
+    '{"u_commit.u_squash_commit", 1},
+    '{"u_commit.u_squash_fetch", 1},
+    '{"u_commit.u_squash_decode", 1},
+    '{"u_commit.u_squash_issue", 1},
+    '{"u_commit.u_squash_scalar", 1},
+    '{"u_commit.u_squash_vmac", 1},
+    '{"u_commit.u_squash_valu", 1},
+    '{"u_commit.u_squash_lsu", 1},
+    '{"u_commit.u_replay", 1},
+    '{"u_repair.u_flop_req", 3},
+    '{"u_repair.u_entry_v", 2},
+    '{"u_lsu.u_hold_lsu", 1},
+    '{"u_lsu.u_hold_issue", 1},
+    '{"u_lsu.u_hold_scalar", 1},
+    '{"u_lsu.u_hold_vmac", 1},
+    '{"u_lsu.u_hold_valu", 1},
+    '{"u_lsu.u_hold_errctl", 1}
+};
+
+`define TMR_FLOPS(triple, index) \
+  return {triple.copy2_q[index], triple.copy1_q[index], triple.copy0_q[index]};
+
+`define TMR_FLIP(triple, flop, index) \
+  case (flop) \
+    0: triple.copy0_q[index] = !triple.copy0_q[index]; \
+    1: triple.copy1_q[index] = !triple.copy1_q[index]; \
+    default: triple.copy2_q[index] = !triple.copy2_q[index]; \
+  endcase
+
+function automatic bit tmr_present(int triple);
+  return triple >= 0 && triple < TMR_TRIPLES;
+endfunction
+
+// Flops {copy2, copy1, copy0} of one bit of a triple.
+function automatic logic [2:0] tmr_flops(int triple, int index);
+  case (triple)
+    0: `TMR_FLOPS(u_core.u_commit.u_squash_commit, 0)
+    1: `TMR_FLOPS(u_core.u_commit.u_squash_fetch, 0)
+    2: `TMR_FLOPS(u_core.u_commit.u_squash_decode, 0)
+    3: `TMR_FLOPS(u_core.u_commit.u_squash_issue, 0)
+    4: `TMR_FLOPS(u_core.u_commit.u_squash_scalar, 0)
+    5: `TMR_FLOPS(u_core.u_commit.u_squash_vmac, 0)
+    6: `TMR_FLOPS(u_core.u_commit.u_squash_valu, 0)
+    7: `TMR_FLOPS(u_core.u_commit.u_squash_lsu, 0)
+    8: `TMR_FLOPS(u_core.u_commit.u_replay, 0)
+    9: `TMR_FLOPS(u_core.u_repair.u_flop_req, index)
+    10: `TMR_FLOPS(u_core.u_repair.u_entry_v, index)
+`ifdef LDSP_HOLD_COPIES
+    11: `TMR_FLOPS(u_core.u_lsu.u_hold_lsu, 0)
+    12: `TMR_FLOPS(u_core.u_lsu.u_hold_issue, 0)
+    13: `TMR_FLOPS(u_core.u_lsu.u_hold_scalar, 0)
+    14: `TMR_FLOPS(u_core.u_lsu.u_hold_vmac, 0)
+    15: `TMR_FLOPS(u_core.u_lsu.u_hold_valu, 0)
+    16: `TMR_FLOPS(u_core.u_lsu.u_hold_errctl, 0)
+`endif
+    default: return 3'b000;
+  endcase
+endfunction
+
+// Inverts one flop until the next edge, where it takes its input again.
+task automatic tmr_flip(int triple, int index, int flop);
+  case (triple)
+    0: `TMR_FLIP(u_core.u_commit.u_squash_commit, flop, 0)
+    1: `TMR_FLIP(u_core.u_commit.u_squash_fetch, flop, 0)
+    2: `TMR_FLIP(u_core.u_commit.u_squash_decode, flop, 0)
+    3: `TMR_FLIP(u_core.u_commit.u_squash_issue, flop, 0)
+    4: `TMR_FLIP(u_core.u_commit.u_squash_scalar, flop, 0)
+    5: `TMR_FLIP(u_core.u_commit.u_squash_vmac, flop, 0)
+    6: `TMR_FLIP(u_core.u_commit.u_squash_valu, flop, 0)
+    7: `TMR_FLIP(u_core.u_commit.u_squash_lsu, flop, 0)
+    8: `TMR_FLIP(u_core.u_commit.u_replay, flop, 0)
+    9: `TMR_FLIP(u_core.u_repair.u_flop_req, flop, index)
+    10: `TMR_FLIP(u_core.u_repair.u_entry_v, flop, index)
+`ifdef LDSP_HOLD_COPIES
+    11: `TMR_FLIP(u_core.u_lsu.u_hold_lsu, flop, 0)
+    12: `TMR_FLIP(u_core.u_lsu.u_hold_issue, flop, 0)
+    13: `TMR_FLIP(u_core.u_lsu.u_hold_scalar, flop, 0)
+    14: `TMR_FLIP(u_core.u_lsu.u_hold_vmac, flop, 0)
+    15: `TMR_FLIP(u_core.u_lsu.u_hold_valu, flop, 0)
+    16: `TMR_FLIP(u_core.u_lsu.u_hold_errctl, flop, 0)
+`endif
+    default: fail($sformatf("triple %s is not in this build", tmr_triples[triple].name));
+  endcase
+endtask
+
+`undef TMR_FLOPS
+`undef TMR_FLIP
+
+// STAGE AND SLOT VALID BITS
+// These sit inside their stage parity. The D to R buffer, issue and load-store valid flags
+// are not listed.
+localparam int VALID_BITS = 10;
+
+string valid_names[VALID_BITS] = '{
+    "u_scalar.v_e1",
+    "u_scalar.v_e2",
+    "u_scalar.v_e3",
+    "u_scalar.v_c",
+    "u_vmac.u_e1.slot_v_e1",
+    "u_vmac.vm_v_e2",
+    "u_vmac.vm_v_e3",
+    "u_vmac.vm_v_c",
+    "u_valu.u_e1.slot_v_e1",
+    "u_valu.va_v_e2"
+};
+
+function automatic int valid_width(int n);
+  case (n)
+    0: return $bits(u_core.u_scalar.v_e1);
+    1: return $bits(u_core.u_scalar.v_e2);
+    2: return $bits(u_core.u_scalar.v_e3);
+    3: return $bits(u_core.u_scalar.v_c);
+    4: return $bits(u_core.u_vmac.u_e1.slot_v_e1);
+    5: return $bits(u_core.u_vmac.vm_v_e2);
+    6: return $bits(u_core.u_vmac.vm_v_e3);
+    7: return $bits(u_core.u_vmac.vm_v_c);
+    8: return $bits(u_core.u_valu.u_e1.slot_v_e1);
+    9: return $bits(u_core.u_valu.va_v_e2);
+    default: return 0;
+  endcase
+endfunction
+
+function automatic bit valid_now(int n);
+  case (n)
+    0: return u_core.u_scalar.v_e1;
+    1: return u_core.u_scalar.v_e2;
+    2: return u_core.u_scalar.v_e3;
+    3: return u_core.u_scalar.v_c;
+    4: return u_core.u_vmac.u_e1.slot_v_e1;
+    5: return u_core.u_vmac.vm_v_e2;
+    6: return u_core.u_vmac.vm_v_e3;
+    7: return u_core.u_vmac.vm_v_c;
+    8: return u_core.u_valu.u_e1.slot_v_e1;
+    9: return u_core.u_valu.va_v_e2;
+    default: return 0;
+  endcase
+endfunction
+
+task automatic valid_flip(int n);
+  if (valid_width(n) != 1)
+    fail($sformatf("valid bit %s is %0d bits wide", valid_names[n], valid_width(n)));
+  case (n)
+    0: u_core.u_scalar.v_e1 = !u_core.u_scalar.v_e1;
+    1: u_core.u_scalar.v_e2 = !u_core.u_scalar.v_e2;
+    2: u_core.u_scalar.v_e3 = !u_core.u_scalar.v_e3;
+    3: u_core.u_scalar.v_c = !u_core.u_scalar.v_c;
+    4: u_core.u_vmac.u_e1.slot_v_e1 = !u_core.u_vmac.u_e1.slot_v_e1;
+    5: u_core.u_vmac.vm_v_e2 = !u_core.u_vmac.vm_v_e2;
+    6: u_core.u_vmac.vm_v_e3 = !u_core.u_vmac.vm_v_e3;
+    7: u_core.u_vmac.vm_v_c = !u_core.u_vmac.vm_v_c;
+    8: u_core.u_valu.u_e1.slot_v_e1 = !u_core.u_valu.u_e1.slot_v_e1;
+    9: u_core.u_valu.va_v_e2 = !u_core.u_valu.va_v_e2;
+    default: fail($sformatf("unknown valid bit %0d", n));
+  endcase
+endtask
+
+// A flipped valid bit takes its bundle off the forward bus or puts a stale one on it before
+// the parity check in C refetches. The bound assertions that state the fault-free pipeline
+// (a missing producer is squashed in the next cycle) are therefore switched off from the flip
+// until the refetch has squashed, at most 30 cycles. The commit checker stays on.
+task automatic valid_upset(int n);
+  int waited = 0;
+  $assertoff;
+  valid_flip(n);
+  while (!halted && waited < 30 && u_core.cm_squash !== 1'b1) begin
+    @(posedge clk);
+    #1;
+    waited++;
+  end
+  @(posedge clk);
+  #1;
+  $asserton;
+endtask
