@@ -58,7 +58,7 @@ run_one() {
   line=$(grep -h "^CAMPAIGN" "$log" | head -1)
   if [ -z "$line" ]; then
     echo "CAMPAIGN seed=$seed array=NONE class=crash"
-  elif grep -qE "class=(corrected|swept|trapped|overwritten|late)" <<< "$line" &&
+  elif grep -qE "class=(corrected|swept|trapped|overwritten|late|voted)" <<< "$line" &&
        ! grep -q "^TEST campaign_s$seed PASS" "$log"; then
     echo "${line% class=*} class=crash"
   else
@@ -75,16 +75,18 @@ seq "$first" $((first + runs - 1)) | xargs -P "$jobs" -n 1 bash -c 'run_one "$0"
 # COUNTS PER ARRAY
 # Swept upsets were read only by the closing scrubber pass or DMA read, so they count
 # neither as corrected nor among the runs whose upset was read.
+# A voted flop upset is outvoted by its two sister flops and is never read, so it is left
+# out of that share as well.
 awk '
   { for (i = 1; i <= NF; i++) { split($i, kv, "="); f[kv[1]] = kv[2] }
     a = f["array"]; c = f["class"]; n[a, c]++; total[a]++; all[c]++; arrays[a] = 1 }
   END {
-    split("corrected swept trapped overwritten late silent log hang crash", order, " ")
-    printf "%-6s %5s", "array", "runs"; for (k = 1; k <= 9; k++) printf " %11s", order[k]; printf "\n"
-    for (a in arrays) { printf "%-6s %5d", a, total[a]; for (k = 1; k <= 9; k++) printf " %11d", n[a, order[k]]; printf "\n" }
+    split("corrected swept trapped overwritten late voted silent log hang crash", order, " ")
+    printf "%-6s %5s", "array", "runs"; for (k = 1; k <= 10; k++) printf " %11s", order[k]; printf "\n"
+    for (a in arrays) { printf "%-6s %5d", a, total[a]; for (k = 1; k <= 10; k++) printf " %11d", n[a, order[k]]; printf "\n" }
     runs = 0; for (c in all) runs += all[c]
-    printf "%-6s %5d", "all", runs; for (k = 1; k <= 9; k++) printf " %11d", all[order[k]]; printf "\n"
-    read = runs - all["overwritten"] - all["late"] - all["swept"]
+    printf "%-6s %5d", "all", runs; for (k = 1; k <= 10; k++) printf " %11d", all[order[k]]; printf "\n"
+    read = runs - all["overwritten"] - all["late"] - all["swept"] - all["voted"]
     if (read > 0) printf "corrected and logged: %.2f %% of %d runs whose upset was read by the program\n", 100 * all["corrected"] / read, read
   }' "$out/results.txt"
 grep -E "class=(silent|log|hang|crash)" "$out/results.txt" | sort -t= -k2 -n

@@ -4,8 +4,18 @@
 // at which the upset lands. Register files, accumulators and TCM words are flipped through
 // the backdoor at that clock edge while the core runs, and so are the pipeline registers
 // that parity covers and the control words. The fetch buffer and the store buffer have no
-// backdoor here, so they take the APB injection.
-localparam int CAMPAIGN_ARRAYS = 9;
+// backdoor here, so they take the APB injection. The voted triples and the stage valid bits
+// are classes of their own, flipped for one cycle like the pipeline registers.
+localparam logic [3:0] CAMPAIGN_SQUASH = 4'd10;
+localparam logic [3:0] CAMPAIGN_REQUEST = 4'd11;
+localparam logic [3:0] CAMPAIGN_VALID = 4'd12;
+localparam logic [3:0] CAMPAIGN_HOLD = 4'd13;
+localparam int CAMPAIGN_OLD_ARRAYS = 9;
+`ifdef LDSP_HOLD_COPIES
+localparam int CAMPAIGN_ARRAYS = 13;
+`else
+localparam int CAMPAIGN_ARRAYS = 12;
+`endif
 
 typedef struct {
   logic [3:0] array;
@@ -30,22 +40,64 @@ function automatic void campaign_build_table();
   campaign_table[6] = '{LDSP_ARR_DTCM, "DTCM", 16384, 39};
   campaign_table[7] = '{LDSP_ARR_STBUF, "STBUF", 80, 39};
   campaign_table[8] = '{LDSP_ARR_CTRL, "CTRL", 19, 39};
+  campaign_table[9] = '{CAMPAIGN_SQUASH, "SQUASH", 8, 3};
+  campaign_table[10] = '{CAMPAIGN_REQUEST, "REQ", 6, 3};
+  campaign_table[11] = '{CAMPAIGN_VALID, "VALID", VALID_BITS, 1};
+`ifdef LDSP_HOLD_COPIES
+  campaign_table[12] = '{CAMPAIGN_HOLD, "HOLD", 6, 3};
+`endif
+endfunction
+
+function automatic longint campaign_bits(int first, int last);
+  longint total = 0;
+  /* verilator unroll_disable */
+  for (int i = first; i <= last; i++) total += campaign_table[i].words * campaign_table[i].width;
+  return total;
+endfunction
+
+// Triple and bit of a word of the SQUASH, REQ and HOLD classes. REQ words are the replay
+// request, the three flop-file requests and the two queue valid bits.
+function automatic void campaign_triple(logic [3:0] array, int word, output int triple,
+                                        output int index);
+  index = 0;
+  case (array)
+    CAMPAIGN_SQUASH: triple = TMR_SQUASH_FIRST + word;
+    CAMPAIGN_HOLD: triple = TMR_HOLD_FIRST + word;
+    default: begin
+      triple = TMR_REQUEST_FIRST + ((word == 0) ? 0 : (word < 4) ? 1 : 2);
+      index = (word == 0) ? 0 : (word < 4) ? word - 1 : word - 4;
+    end
+  endcase
 endfunction
 
 function automatic int campaign_draw_array(bit even);
-  longint total = 0;
+  longint total = campaign_bits(0, CAMPAIGN_OLD_ARRAYS - 1);
   longint pick;
   if (even) return $urandom_range(CAMPAIGN_ARRAYS - 1);
-  /* verilator unroll_disable */
-  foreach (campaign_table[i]) total += campaign_table[i].words * campaign_table[i].width;
   pick = {$urandom, $urandom} % total;
   /* verilator unroll_disable */
-  foreach (campaign_table[i]) begin
+  for (int i = 0; i < CAMPAIGN_OLD_ARRAYS; i++) begin
     longint bits = campaign_table[i].words * campaign_table[i].width;
     if (pick < bits) return i;
     pick -= bits;
   end
   return 0;
+endfunction
+
+// The voted flops and valid bits came after the stored arrays. They take a seed over with
+// the share of their bits in a draw of their own, made after the others, so the seeds of
+// the stored arrays keep their draws.
+function automatic int campaign_draw_late(int pick);
+  longint late = campaign_bits(CAMPAIGN_OLD_ARRAYS, CAMPAIGN_ARRAYS - 1);
+  longint roll = {$urandom, $urandom} % (campaign_bits(0, CAMPAIGN_OLD_ARRAYS - 1) + late);
+  if (roll >= late) return pick;
+  /* verilator unroll_disable */
+  for (int i = CAMPAIGN_OLD_ARRAYS; i < CAMPAIGN_ARRAYS; i++) begin
+    longint bits = campaign_table[i].words * campaign_table[i].width;
+    if (roll < bits) return i;
+    roll -= bits;
+  end
+  return pick;
 endfunction
 
 function automatic int campaign_kernel(int kind);
@@ -271,6 +323,8 @@ task automatic campaign_run(int seed, int kind, int pick, int word, int bit_inde
   int data_errors = 0;
   int field;
   int field_bit;
+  int triple;
+  int triple_bit;
   logic [31:0] count;
   logic [31:0] trec;
   string location;
@@ -293,6 +347,11 @@ task automatic campaign_run(int seed, int kind, int pick, int word, int bit_inde
       location = $sformatf("%s.%s[%0d]", pipe_fields[field].register, pipe_fields[field].field,
                            field_bit);
     end
+    CAMPAIGN_SQUASH, CAMPAIGN_REQUEST, CAMPAIGN_HOLD: begin
+      campaign_triple(array, word, triple, triple_bit);
+      location = $sformatf("%s[%0d].copy%0d_q", tmr_triples[triple].name, triple_bit, bit_index);
+    end
+    CAMPAIGN_VALID: location = valid_names[word];
     default: location = $sformatf("word%0d", word);
   endcase
   max_cycles = 400000;
@@ -316,6 +375,14 @@ task automatic campaign_run(int seed, int kind, int pick, int word, int bit_inde
   late = halted;
   case (array)
     LDSP_ARR_PIPE: upset_pipe(bit_index);
+    CAMPAIGN_SQUASH, CAMPAIGN_REQUEST, CAMPAIGN_HOLD: begin
+      #1;
+      tmr_flip(triple, triple_bit, bit_index);
+    end
+    CAMPAIGN_VALID: begin
+      #1;
+      valid_upset(word);
+    end
     LDSP_ARR_CTRL: begin
       #1;
       upset_ctrl(word, 39'h1 << bit_index);
@@ -350,8 +417,15 @@ task automatic campaign_run(int seed, int kind, int pick, int word, int bit_inde
 
   if (!hang) begin
     case (array)
-      LDSP_ARR_PIPE, LDSP_ARR_CTRL, LDSP_ARR_FBUF, LDSP_ARR_STBUF: begin
-        logic [3:0] logged = (array == LDSP_ARR_FBUF) ? LDSP_ARR_PTCM : array;
+      CAMPAIGN_SQUASH, CAMPAIGN_REQUEST, CAMPAIGN_HOLD: begin
+        expect_model_log("campaign");
+        check(iss_replay_marks == 0 && iss_refetches == 0 && iss_traps == 0,
+              $sformatf("%0d replays, %0d refetches and %0d traps for one voted flop",
+                        iss_replay_marks, iss_refetches, iss_traps));
+      end
+      LDSP_ARR_PIPE, LDSP_ARR_CTRL, LDSP_ARR_FBUF, LDSP_ARR_STBUF, CAMPAIGN_VALID: begin
+        logic [3:0] logged = (array == LDSP_ARR_FBUF) ? LDSP_ARR_PTCM :
+            (array == CAMPAIGN_VALID) ? LDSP_ARR_PIPE : array;
         read_errcnt(logged, count);
         check(count <= 1, $sformatf("%0d events for one upset", count));
         if (count == 1) begin
@@ -372,7 +446,7 @@ task automatic campaign_run(int seed, int kind, int pick, int word, int bit_inde
         if (array == LDSP_ARR_CTRL) check(count == 1, "control word upset never logged");
         check(iss_replay_marks <= ((array == LDSP_ARR_FBUF) ? count : 0),
               $sformatf("%0d replays for one upset", iss_replay_marks));
-        if (array == LDSP_ARR_PIPE)
+        if (array == LDSP_ARR_PIPE || array == CAMPAIGN_VALID)
           check(iss_refetches == count, $sformatf("%0d refetches for one parity upset",
                                                   iss_refetches));
         else
@@ -402,6 +476,8 @@ task automatic campaign_run(int seed, int kind, int pick, int word, int bit_inde
   else if (trec[0] || fatal) outcome = "trapped";
   else if (found && read_in_run) outcome = "corrected";
   else if (found) outcome = "swept";
+  else if (array == CAMPAIGN_SQUASH || array == CAMPAIGN_REQUEST || array == CAMPAIGN_HOLD)
+    outcome = "voted";
   else if (late && array != LDSP_ARR_PTCM && array != LDSP_ARR_DTCM) outcome = "late";
   else outcome = "overwritten";
   location = $sformatf("CAMPAIGN seed=%0d kernel=%s array=%s location=%s bit=%0d", seed,
@@ -423,6 +499,14 @@ task automatic campaign_draw(int seed, output int kind, output int pick, output 
   word = $urandom_range(campaign_table[pick].words - 1);
   bit_index = $urandom_range(campaign_table[pick].width - 1);
   share = $urandom_range(999_999);
+  if (!$test$plusargs("CAMPAIGN_EVEN")) begin
+    int late = campaign_draw_late(pick);
+    if (late != pick) begin
+      pick = late;
+      word = $urandom_range(campaign_table[pick].words - 1);
+      bit_index = $urandom_range(campaign_table[pick].width - 1);
+    end
+  end
 endtask
 
 // NAMED CASES
