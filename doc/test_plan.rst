@@ -902,6 +902,34 @@ to that length. The array is drawn in proportion to its bits:
      - 72
      - 576
      - 0.06 %
+   * - SQUASH
+     - 8 squash copies
+     - 3 flops
+     - 24
+     - < 0.01 %
+   * - REQ
+     - replay request, 3 flop-file repair requests, 2 repair queue valid
+       bits
+     - 3 flops
+     - 18
+     - < 0.01 %
+   * - VALID
+     - 10 stage and slot valid bits of the SB slot, the MAC and the vector
+       ALU
+     - 1
+     - 10
+     - < 0.01 %
+   * - HOLD
+     - 6 E1 hold copies, built only with ``LDSP_HOLD_COPIES``
+     - 3 flops
+     - 18
+     - < 0.01 %
+
+The SQUASH, REQ, VALID and HOLD classes were added after the stored arrays.
+A seed takes one of them with the share of its bits in a draw of its own,
+made after the kernel, array, word, bit and point, so every older seed keeps
+its draw. With the ``even`` option of ``campaign.sh`` every class is drawn
+equally often.
 
 The specification gives no width for the store-buffer address and mask
 word, so it counts as 39 bits. The draw stays proportional for the store
@@ -913,8 +941,9 @@ cover that correction with a full buffer.
 
 A PIPE register is every flop under one parity bit or one compare,
 including the parity flop, with the widths of the declarations. The stage
-valid flags are not part of these registers and are not flipped. The top bit
-of the D to R register is its valid flag, so it is left out as well.
+valid flags are not part of these registers and are flipped in the VALID
+class instead. The top bit of the D to R register is its valid flag, so it is
+left out as well.
 
 .. list-table::
    :header-rows: 1
@@ -980,6 +1009,9 @@ after the rising edge of the drawn cycle while the core runs:
   flips the drawn bit. A flip in a slot register whose bundle has no
   operation in that slot reaches no check, changes nothing and logs nothing.
 * A control word is flipped in the drawn cycle.
+* A SQUASH, REQ or HOLD upset inverts one flop of a voted triple in the
+  drawn cycle, and a VALID upset one valid bit. The flop takes its input
+  again at the next edge.
 * The fetch buffer and the store buffer are reached through the APB
   injection, because the testbench has no backdoor path into them.
 
@@ -991,7 +1023,9 @@ event, logged under the right array with UE clear, with every other counter
 and TREC as the model predicts. A control word upset must always be logged,
 because every committed control word is checked in every cycle. A parity
 upset refetches once for each event, a fetch-buffer upset replays at most
-once, and no other upset replays or refetches. For the register files and
+once, and no other upset replays or refetches. A VALID upset is judged as a
+PIPE upset. A SQUASH, REQ or HOLD upset must log nothing, and must neither
+replay, refetch nor trap. For the register files and
 TCMs a run may replay at most once and never refetches.
 
 Every program ends with a sweep that stores every scalar and vector register
@@ -1010,14 +1044,16 @@ A run is classed as:
 * overwritten: the word was rewritten before any read, nothing was logged
   and the end state matches
 * late: the program had ended before the flip, so nothing read it
+* voted: a flop of a voted triple was flipped, and the run ended as the
+  model with nothing logged
 * silent: a commit, end-state or kernel-output difference
 * log: the result matches but the log, the counters, the replay or refetch
   count or another check of the run differs
 * hang: the core does not halt within the run's watchdog
 * crash: no class was printed, or the test did not end with PASS after it
 
-Only corrected runs count towards the requirement's 99.5 %. Swept, overwritten
-and late runs are left out of the runs whose upset was read, because the
+Only corrected runs count towards the requirement's 99.5 %. Swept, overwritten,
+late and voted runs are left out of the runs whose upset was read, because the
 program never read the word.
 
 ``make campaign`` (``dv/scripts/campaign.sh``, RUNS, FIRST and JOBS) builds
@@ -1546,6 +1582,75 @@ well as on the redesign.
        streams. The core must halt within its run alone plus 32 cycles per
        memory access and end as the model, and no DMA beat may wait more
        than 16 cycles beyond its idle latency (``dr2_dma_starve``).
+
+Voted control flops
+-------------------
+
+The squash, the replay and repair requests and the E1 hold reach every
+consuming unit through a voted triple of its own (``ldsp_tmr_reg``, flops
+``copy0_q`` to ``copy2_q``), and every stage and slot valid bit lies inside
+its stage parity. These tests invert one such flop just after a rising edge
+while a program runs. The flop takes its input again at the next edge, as
+after a real upset.
+
+The squash and request tests run one program: 30 four-slot bundles, a
+load-use pair that leaves bubbles, one reader each of r15, v7, a1 and the
+data word at 0x4100, and 30 more four-slot bundles. A flip to 1 lands in the
+first cycle from cycle 40 after the start in which all three flops of the bit
+are 0, so the prologue's serializing squash is past. A flip to 0 needs the
+bit set, so a correctable upset of the word that the request serves is
+planted before the start, and the flip lands in the first cycle in which all
+three flops are 1. For a squash copy that is the replay's squash, the cycle
+in which ``u_replay`` is set as well. Each run must end with the commit
+trace, the end state, ELOG, TREC, every ERRCNT and REPLAYS as the model
+predicts, with exactly one replay for a planted upset and none otherwise, and
+with no trap or refetch. A test fails when a bit never reaches the value that
+its flip needs within 3,000 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - Flops
+     - Runs
+   * - ``tmr_squash_copies``
+     - ``u_squash_<unit>`` in ``u_commit`` for commit, fetch, decode,
+       issue, scalar, vmac, valu and lsu
+     - 48: every flop 0 to 1, and 1 to 0 in a replay of r15
+   * - ``tmr_replay_repair``
+     - ``u_commit.u_replay``, ``u_repair.u_flop_req`` (bit 0 scalar, 1
+       vector, 2 accumulator), ``u_repair.u_entry_v`` (bit 0 head)
+     - 33: every flop 0 to 1, and 1 to 0 with a planted r15, v7, a1 or
+       data word upset
+   * - ``tmr_hold_copies``
+     - ``u_hold_<unit>`` in ``u_lsu`` for lsu, issue, scalar, vmac, valu
+       and errctl
+     - 36: every flop 0 to 1 without DMA, and 1 to 0 while single DMA beats
+       to bank 5 rows hold the program's bank 5 loads in E1
+   * - ``tmr_valid_bits``
+     - ``v_e1`` to ``v_c`` of ``u_scalar``, ``slot_v_e1`` of
+       ``u_vmac.u_e1`` and ``u_valu.u_e1``, ``vm_v_e2`` to ``vm_v_c``,
+       ``va_v_e2``
+     - 20: every bit in a bubble and in a bundle
+
+The second repair queue bit is set only while two TCM repairs are pending at
+once, which one planted upset does not give, so it is flipped from 0 to 1
+only. The hold copies are compiled into the testbench with the define
+``LDSP_HOLD_COPIES``. Without it ``tmr_hold_copies`` fails at its start, and
+it is not in ``dv/tests/ldsp_tests.list``.
+
+A valid bit flip must end as the model, and it must either be found by the
+parity check of its stage, with exactly one PIPE event and one refetch, or
+change nothing and log nothing. Every other counter must stay as the model
+predicts. The flip takes its bundle off the forward bus, or puts a stale one
+on it, until C refetches. The bound assertions state the fault-free pipeline,
+for example that a producer missing from the forward bus is squashed in the
+next cycle, so they are switched off from the flip until the first squash
+after it, for at most 30 cycles. The commit checker stays on throughout.
+
+The valid flags of the D to R buffer, of issue and of the load-store unit
+are not flipped yet, because their names are not settled.
 
 Mutants
 -------
