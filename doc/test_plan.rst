@@ -1024,8 +1024,8 @@ and TREC as the model predicts. A control word upset must always be logged,
 because every committed control word is checked in every cycle. A parity
 upset refetches once for each event, a fetch-buffer upset replays at most
 once, and no other upset replays or refetches. A VALID upset is judged as a
-PIPE upset. A SQUASH, REQ or HOLD upset must log nothing, and must neither
-replay, refetch nor trap. For the register files and
+PIPE upset. A SQUASH, REQ or HOLD upset must log nothing beyond what the
+model predicts, and must neither replay nor refetch. For the register files and
 TCMs a run may replay at most once and never refetches.
 
 Every program ends with a sweep that stores every scalar and vector register

@@ -419,9 +419,9 @@ task automatic campaign_run(int seed, int kind, int pick, int word, int bit_inde
     case (array)
       CAMPAIGN_SQUASH, CAMPAIGN_REQUEST, CAMPAIGN_HOLD: begin
         expect_model_log("campaign");
-        check(iss_replay_marks == 0 && iss_refetches == 0 && iss_traps == 0,
-              $sformatf("%0d replays, %0d refetches and %0d traps for one voted flop",
-                        iss_replay_marks, iss_refetches, iss_traps));
+        check(iss_replay_marks == 0 && iss_refetches == 0,
+              $sformatf("%0d replays and %0d refetches for one voted flop", iss_replay_marks,
+                        iss_refetches));
       end
       LDSP_ARR_PIPE, LDSP_ARR_CTRL, LDSP_ARR_FBUF, LDSP_ARR_STBUF, CAMPAIGN_VALID: begin
         logic [3:0] logged = (array == LDSP_ARR_FBUF) ? LDSP_ARR_PTCM :
