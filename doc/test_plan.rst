@@ -1365,6 +1365,32 @@ gave 318 corrected, 125 swept and 157 overwritten runs, and none trapped,
 silent, log, hung or crashed. The 65 PIPE runs gave 53 corrected and 12
 overwritten, and 74 of the 75 STBUF runs were overwritten.
 
+The SQUASH, REQ and VALID classes were first run with
+``dv/scripts/campaign.sh 200 1 even`` on revision 3f17312, without the HOLD
+class. The 200 runs gave 98 corrected, 29 swept, 36 overwritten and 37 voted
+runs, and none trapped, late, silent, log, hung or crashed. By class:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Class
+     - Runs
+     - Outcome
+   * - SQUASH
+     - 17
+     - 17 voted
+   * - REQ
+     - 20
+     - 20 voted
+   * - VALID
+     - 12
+     - 12 corrected, each with one PIPE event and one refetch
+
+The proportional draw over the same seeds (``dv/scripts/campaign.sh 200 1``)
+drew none of the new classes, whose 52 bits are 0.005 % of all bits, and gave
+9 corrected, 190 swept and 1 overwritten run.
+
 The store-buffer flags are triplicated in ``ldsp_tmr_reg``. The netlist
 check in ``dv/unit/tmr`` synthesizes the store buffer, confirms three
 distinct flops per flag bit and a voter, and injects into each copy of the
@@ -1651,6 +1677,12 @@ after it, for at most 30 cycles. The commit checker stays on throughout.
 
 The valid flags of the D to R buffer, of issue and of the load-store unit
 are not flipped yet, because their names are not settled.
+
+On revision 3f17312 ``tmr_squash_copies`` (48 runs), ``tmr_replay_repair``
+(33 runs) and ``tmr_valid_bits`` (20 runs) passed, together in 42 seconds of
+simulation. All 20 valid bit flips were refetched with one PIPE event, and
+none was masked. ``tmr_hold_copies`` has not run, because no build yet
+contains the hold copies.
 
 Mutants
 -------
