@@ -460,8 +460,7 @@ endtask
 
 // VOTED CONTROL FLOPS
 // Every triple is an ldsp_tmr_reg. Its bits are addressed by triple, bit of the triple and
-// flop (copy0_q to copy2_q). The hold copies exist only once the load-store unit produces
-// them, so their entries are compiled with LDSP_HOLD_COPIES and a test of them fails without.
+// flop (copy0_q to copy2_q).
 typedef struct {
   string name;
   int width;
@@ -470,11 +469,7 @@ typedef struct {
 localparam int TMR_SQUASH_FIRST = 0;
 localparam int TMR_REQUEST_FIRST = 8;
 localparam int TMR_HOLD_FIRST = 11;
-`ifdef LDSP_HOLD_COPIES
 localparam int TMR_TRIPLES = 17;
-`else
-localparam int TMR_TRIPLES = 11;
-`endif
 
 tmr_triple_t tmr_triples[17] = '{
     '{"u_commit.u_squash_commit", 1},
@@ -524,14 +519,12 @@ function automatic logic [2:0] tmr_flops(int triple, int index);
     8: `TMR_FLOPS(u_core.u_commit.u_replay, 0)
     9: `TMR_FLOPS(u_core.u_repair.u_flop_req, index)
     10: `TMR_FLOPS(u_core.u_repair.u_entry_v, index)
-`ifdef LDSP_HOLD_COPIES
     11: `TMR_FLOPS(u_core.u_lsu.u_hold_lsu, 0)
     12: `TMR_FLOPS(u_core.u_lsu.u_hold_issue, 0)
     13: `TMR_FLOPS(u_core.u_lsu.u_hold_scalar, 0)
     14: `TMR_FLOPS(u_core.u_lsu.u_hold_vmac, 0)
     15: `TMR_FLOPS(u_core.u_lsu.u_hold_valu, 0)
     16: `TMR_FLOPS(u_core.u_lsu.u_hold_errctl, 0)
-`endif
     default: return 3'b000;
   endcase
 endfunction
@@ -550,14 +543,12 @@ task automatic tmr_flip(int triple, int index, int flop);
     8: `TMR_FLIP(u_core.u_commit.u_replay, flop, 0)
     9: `TMR_FLIP(u_core.u_repair.u_flop_req, flop, index)
     10: `TMR_FLIP(u_core.u_repair.u_entry_v, flop, index)
-`ifdef LDSP_HOLD_COPIES
     11: `TMR_FLIP(u_core.u_lsu.u_hold_lsu, flop, 0)
     12: `TMR_FLIP(u_core.u_lsu.u_hold_issue, flop, 0)
     13: `TMR_FLIP(u_core.u_lsu.u_hold_scalar, flop, 0)
     14: `TMR_FLIP(u_core.u_lsu.u_hold_vmac, flop, 0)
     15: `TMR_FLIP(u_core.u_lsu.u_hold_valu, flop, 0)
     16: `TMR_FLIP(u_core.u_lsu.u_hold_errctl, flop, 0)
-`endif
     default: fail($sformatf("triple %s is not in this build", tmr_triples[triple].name));
   endcase
 endtask

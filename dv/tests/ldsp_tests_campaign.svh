@@ -11,11 +11,7 @@ localparam logic [3:0] CAMPAIGN_REQUEST = 4'd11;
 localparam logic [3:0] CAMPAIGN_VALID = 4'd12;
 localparam logic [3:0] CAMPAIGN_HOLD = 4'd13;
 localparam int CAMPAIGN_OLD_ARRAYS = 9;
-`ifdef LDSP_HOLD_COPIES
 localparam int CAMPAIGN_ARRAYS = 13;
-`else
-localparam int CAMPAIGN_ARRAYS = 12;
-`endif
 
 typedef struct {
   logic [3:0] array;
@@ -43,9 +39,7 @@ function automatic void campaign_build_table();
   campaign_table[9] = '{CAMPAIGN_SQUASH, "SQUASH", 8, 3};
   campaign_table[10] = '{CAMPAIGN_REQUEST, "REQ", 6, 3};
   campaign_table[11] = '{CAMPAIGN_VALID, "VALID", VALID_BITS, 1};
-`ifdef LDSP_HOLD_COPIES
   campaign_table[12] = '{CAMPAIGN_HOLD, "HOLD", 6, 3};
-`endif
 endfunction
 
 function automatic longint campaign_bits(int first, int last);

@@ -205,10 +205,6 @@ task automatic test_tmr_hold_copies();
   /* verilator unroll_disable */
   for (int i = 0; i < 80; i++) void'(asm_b1(hold_word(i)));
   asm_end();
-  if (TMR_TRIPLES <= TMR_HOLD_FIRST) begin
-    fail("hold copies u_lsu.u_hold_* are not in this build (LDSP_HOLD_COPIES undefined)");
-    return;
-  end
   /* verilator unroll_disable */
   for (int triple = TMR_HOLD_FIRST; triple < TMR_HOLD_FIRST + 6; triple++)
     for (int flop = 0; flop < 3; flop++) begin
