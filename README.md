@@ -54,7 +54,15 @@ What is in the RTL and exercised by the tests today:
 - Two levels of zero-overhead hardware loops, with fetch, aligner, issue and
   committed counts and their reload rules.
 - A per-register scoreboard over the scalar, vector and accumulator files,
-  forwarding by producer identity, and E1 holds that keep forwarded operands.
+  forwarding by producer identity from stage registers, and E1 holds that
+  keep forwarded operands.
+- Pipeline control from flops: the data TCM decides its bank grants a cycle
+  ahead and the E1 hold is registered, the store-buffer head is registered
+  with its own check bits, a one-bundle buffer between D and R keeps the
+  issue decision away from the front end, and the squash, restart PC and
+  replay request leave C from flops. Every unit takes its own voted copy of
+  the hold and the squash, and stage valid bits sit inside their stage
+  parity.
 - Scalar ALU, multiply, branches, calls, loop setup, control-register moves,
   traps, return from trap and halt.
 - Load-store of bytes, halves, words and 256-bit vectors at any even address in
@@ -85,8 +93,10 @@ What is in the RTL and exercised by the tests today:
   beats, strobes, DECERR and SLVERR), and an APB register port with every
   register of `doc/interface.rst`.
 
-Timing at 64 MHz is not closed. `doc/known_issues.rst` lists this and every
-failing test and weakness found.
+Timing at 64 MHz is not closed. The control paths now leave flops, but the
+paths that cross a unit in one cycle still miss their unit budgets, and the
+whole core has not been placed again. `doc/known_issues.rst` lists this and
+every failing test and weakness found.
 
 ## Running
 
@@ -153,14 +163,14 @@ with it. Targets are the specification's.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | MAC slot busy, 32-tap complex FIR over 512 samples, steady state | at least 85 % | 100.0 % (`kernel_fir`) | `make test` |
-| Longest DMA beat wait under continuous unaligned vector traffic | at most 16 cycles | 6 cycles at the AXI handshakes (`dma_wait`), 3 cycles at the data TCM port and 2 at the program TCM port (`ptdma_throughput`), 10 at the program TCM port in a replay storm (`ptdma_replay_storm`) | `make test` |
-| DMA throughput under the same traffic | at least 128 MB/s | 350.5 MB/s (`dma_wait`), per TCM and direction 349.5 to 443.3 MB/s (`ptdma_throughput`) | `make test` |
+| Longest DMA beat wait under continuous unaligned vector traffic | at most 16 cycles | 13 cycles at the AXI handshakes (`dma_wait`), 4 cycles at the data TCM port and 2 at the program TCM port (`ptdma_throughput`), 10 at the program TCM port in a replay storm (`ptdma_replay_storm`) | `make test` |
+| DMA throughput under the same traffic | at least 128 MB/s | 260.2 MB/s (`dma_wait`), per TCM and direction 260.2 to 361.1 MB/s (`ptdma_throughput`) | `make test` |
 | Taken-branch penalty at every target offset | 2 cycles | 2 cycles (`scalar_branch_penalty`) | `make test` |
 | Added cost of one correctable error | at most 12 cycles | 9 cycles on every kind of read, 10 under partial DMA writes to the program TCM (`replay_*`) | `make test` |
-| Upset campaign, 10,000 single-bit upsets | 99.5 % corrected and logged, the rest trapped | Upsets while the core runs, seeds 1 to 10,000, in proportion to the bits of each array: all 277 upsets that the program read ended corrected, logged and identical to the model (100 %), and the closing scrubber pass or DMA read corrected and logged 9,545 more. 178 were overwritten before any read. None trapped, silent, hung or with a log that differs. Run on the RTL before the last reset fixes (`doc/test_plan.rst`) | `make campaign RUNS=10000` |
+| Upset campaign, 10,000 single-bit upsets | 99.5 % corrected and logged, the rest trapped | Upsets while the core runs, seeds 1 to 10,000, in proportion to the bits of each array: all 277 upsets that the program read ended corrected, logged and identical to the model (100 %), and the closing scrubber pass or DMA read corrected and logged 9,545 more. 178 were overwritten before any read. None trapped, silent, hung or with a log that differs. Run on the RTL before the last reset fixes and before the control redesign, without the voted hold and squash copies, request flops and valid bits as classes (`doc/test_plan.rst`) | `make campaign RUNS=10000` |
 | Lint, Verilator `-Wall` and slang | clean | clean | `make lint` |
 | Latches, loops, undriven or multiply driven nets | none | none | `make elab` |
-| One-line RTL mutants killed | every joined row, at most two waived | 30 rows run (15 control, 15 data) and 2 waived: 28 killed by their named tests and 2 proved equivalent, row 2 with eqy and row 37 (a reset value of the E1 bank set) by a SymbiYosys induction step from the states that reset leads to, with the base argued (`doc/test_plan.rst`) | `make mutants` (in `make ci`) |
+| One-line RTL mutants killed | every joined row, at most two waived | 30 rows run (15 control, 15 data) and 2 waived: 28 killed by their named tests and 2 proved equivalent, row 2 with eqy and row 37 (a reset value of the E1 bank set) by a SymbiYosys induction step from the states that reset leads to, with the base argued. Row 10 left the table with its line in the commit unit, and row 38 was drawn in its place (`doc/test_plan.rst`) | `make mutants` (in `make ci`) |
 | RTL lines hit under `rtl/`, top-level and unit tests | at least 90 % | 100.0 % of 1,948 | `make coverage` (in `make ci`) |
 | RTL branches hit under `rtl/` | at least 90 % | 97.6 % of 4,516 | `make coverage` (in `make ci`) |
 | Test-plan cover-point bins hit | every cover point reported | 529 of 529 | `make coverage` (in `make ci`) |
@@ -170,11 +180,14 @@ with it. Targets are the specification's.
 | Replay progress: commit or trap within 20 cycles besides E1 holds, two replays at most | proved | unbounded proof, given the pipeline's return 9 cycles after the squash | `make formal` |
 | Murphi, bank-word protocol | no error within five minutes | 7,777,914 states, no error, 116 s | `make model` |
 | Murphi, pipeline | no error within five minutes | 3,540,051 states, no error, 76 s | `make model` |
-| Standard cells after synthesis (SRAM macros excluded) | none set | 325,218 cells, 4.90 mm2 | `make synth` |
-| Setup slack at the slow corner, 64 MHz, after global placement | not negative | -26.68 ns, TNS -293,991 ns after the first round of timing changes (was -38.29 ns). The second round was not placed (`doc/timing.rst`) | `make pnr-place-timing` |
-| Control outputs after reset from X, SG13G2 netlist in Icarus | every control output known | every control output known from the first cycle after reset through 400 idle cycles | `make gate-sim` |
-| One top-level test on the SG13G2 netlist | passes | `kernel_dot` passes on the flattened netlist in Verilator in 21,421 cycles, the same count as the same harness on the RTL, with the data TCM read over AXI and compared against NumPy and the model. `kernel_fir` and `kernel_fft` passed on the netlist of the revision before the reset fixes | `make gate-sim` |
-| Store-buffer flags on the SG13G2 netlist | three flops per bit, one upset masked | 84 flops, all six upsets masked | `make tmr-netlist` |
+| Standard cells after synthesis (SRAM macros excluded) | none set | 325,218 cells, 4.90 mm2, on the revision before the control redesign | `make synth` |
+| Setup slack at the slow corner, 64 MHz, after global placement | not negative | -26.68 ns, TNS -293,991 ns after the first round of timing changes (was -38.29 ns). The second round and the control redesign were not placed (`doc/timing.rst`) | `make pnr-place-timing` |
+| Unit timing of the redesigned modules, slow corner, no wires, unit port budgets | no negative slack | every flop-to-flop path meets, with 3.96 ns of slack or more; paths that cross a module in one cycle still fail, worst -9.30 ns in `ldsp_dtcm` (`doc/timing.rst`) | `make unit-timing` |
+| Unit layout, every net routed, no DRC violation, no negative setup or hold slack at both corners | every unit | `ldsp_axi`: 0 unrouted nets, 0 DRC violations, setup +1.06 ns slow and +3.25 ns fast, hold +0.40 ns slow and +0.02 ns fast. The other 19 unit runs were not made | `make pnr` |
+| Control outputs after reset from X, SG13G2 netlist in Icarus | every control output known | every control output known from the first cycle after reset through 400 idle cycles, on the revision before the control redesign | `make gate-sim` |
+| One top-level test on the SG13G2 netlist | passes | `kernel_dot` passes on the flattened netlist in Verilator in 21,421 cycles, the same count as the same harness on the RTL, with the data TCM read over AXI and compared against NumPy and the model. `kernel_fir` and `kernel_fft` passed on the netlist of the revision before the reset fixes. Not rerun after the control redesign | `make gate-sim` |
+| Store-buffer flags on the SG13G2 netlist | three flops per bit, one upset masked | 84 flops, all six upsets masked, on the revision before the control redesign | `make tmr-netlist` |
+| One upset in one flop of a voted hold or squash copy, a replay or repair request, or a stage valid bit | ends identical to the model | every flop of the 8 squash copies and the replay and repair requests both ways (`tmr_squash_copies`, `tmr_replay_repair`), every flop of the 6 hold copies (`tmr_hold_copies`), 10 stage valid bits in a bubble and in a bundle, each caught as a parity error and refetched (`tmr_valid_bits`) | `make test` |
 
 `make ci` through `.ci/run`, on a clean clone of commit 729b4c1 (the commit
 before the one that wrote these results into the documents) with an empty home
