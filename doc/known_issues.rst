@@ -8,25 +8,52 @@ Each line gives the reason. The tests named here stay in the suite.
 Targets not met or not measured
 -------------------------------
 
-- Timing at 64 MHz is not closed after two rounds of RTL changes. After the
-  first round (address generation and bank set in R, the early redirect,
-  target PCs from D, the AXI beat queues) the worst setup slack after
-  floorplan, global placement and repair is -26.68 ns at the slow corner
-  with placement parasitics, down from -38.29 ns, and the total negative
-  slack -293,991 ns over 22,478 endpoints (``make pnr-place-timing``). The
-  worst path runs from the store-buffer head pointer through the decode of
-  the head's address, the data TCM arbiter and ``ls_hold_e1`` into issue,
-  the D take and the aligner's loop count. Every unit still has failing
-  endpoints, from -26.68 ns in fetch to -9.64 ns in commit, and the reset
-  tree fails recovery by up to 1.27 ns. The second round (registered
-  even-bank rows, the pointer copy) was timed by unit synthesis only, not
-  placed. ``doc/timing.rst`` gives the paths and the changes for a next
-  round. Clock tree synthesis, routing and hold repair have not been run,
-  so ``make pnr`` does not pass.
+- Timing at 64 MHz is not closed. The control paths now leave flops: the
+  data TCM decides its grants a cycle ahead and the E1 hold is a set of
+  voted registered copies, the store-buffer head is registered, a buffer
+  between D and R keeps the issue decision away from the front end, and the
+  squash, restart PC and replay request leave C from flops. In
+  ``make unit-timing`` every flop-to-flop path of the eight changed modules
+  now meets the period, but the paths that cross a module in one cycle still
+  miss their unit budgets: ``ls_core_req_e1`` to the core decision
+  ``dt_core_win_r`` in the data TCM (-9.30 ns, a part of the late load-store
+  path that the SDC does not yet name), ``sc_redirect_r`` to ``dec_take_d``
+  (-6.43 ns), the trace outputs of commit (-6.94 ns), the store-buffer
+  overlap check in R (-4.33 ns), the program TCM fetch grant (-3.75 ns) and
+  the late load-store path itself (-3.40 ns against its 3 ns share). These
+  figures have no wires. The whole core was last placed before the
+  redesign, at -26.68 ns worst setup slack after global placement
+  (``make pnr-place-timing``), and has not been placed since.
+- ``make pnr`` lays the core out unit by unit, but only ``ldsp_axi`` has
+  been run to the end, where it meets every figure. The other 19 unit runs
+  have not been made. ``ldsp_apb`` decodes its register write enables from
+  ``paddr`` in the same cycle and misses its unit budget by 2.62 ns, so its
+  run cannot close until those enables come from flops.
+- The commit enable still passes through the SECDED decode of the control
+  registers in C (their uncorrectable flag and the corrected PC and
+  interrupt-enable words). Every other check reaches C as a registered flag
+  or a parity check of C's own registers.
+- ``make synth``, ``make tmr-netlist`` and ``make gate-sim`` were not run
+  after the control redesign, so their figures in the README are from the
+  revision before it, and the new voted copies are not yet in the register
+  table of ``make tmr-netlist``. One ``make synth`` of the redesigned core
+  stopped with an error inside ABC's mapping of the data TCM, which we have
+  not looked into.
 - The 10,000 runs of the upset campaign (``make campaign``, seeds 1 to
   10,000) ran on the RTL from before the reset fixes of the data TCM and the
-  AXI responses and the cut of the E3 load decoders to nine words. They have
-  not been repeated on the current RTL.
+  AXI responses, the cut of the E3 load decoders to nine words and the
+  control redesign. They have not been repeated on the current RTL. The
+  campaign now has classes for the squash copies, the replay and repair
+  requests, the stage valid bits and the hold copies, which have run only in
+  a campaign of 200 runs with an even draw over the classes.
+- One correctable data TCM error can add 13 cycles, one more than the
+  specification allows, when a scrubber read-modify-write holds the bank at
+  the detection and a partial DMA write and a DMA read to the same bank arrive
+  just after it. Both DMA beats rank above the replayed access once they
+  have lost, so they run ahead of it (``dr2_dtcm_repair_dma``, also on the
+  revision before the redesign). Keeping new DMA beats and the scrubber off a
+  bank with a pending repair until the replayed access is granted would fix
+  it, and the DMA wait would stay inside 16 cycles.
 - ``make ci`` met the half hour it aims at on a clean clone (1,502 s), but
   with little margin: the top-level tests took 1,079 s beside 1,006 s of
   mutants, and the longest mutant row (29) 733 s. A core token stands for one
@@ -53,11 +80,34 @@ Failing tests
 
 Tests that fail are listed here and in ``dv/tests/known_fail.list``.
 
-No test fails at present.
+- ``dr2_dtcm_repair_dma``. One correctable data TCM error under a scrubber
+  read-modify-write and partial DMA writes to its bank adds 13 cycles, above
+  the limit of 12 (see above).
 
 Weaknesses found
 ----------------
 
+- The data TCM grant flops of the drain, repair, rewrite, fix and injection
+  are not voted. Each of them backs off a bank that the E1 access or a held
+  write is using, so one upset can delay a requester but cannot put two on a
+  bank. The core grant is carried by the voted hold copies.
+- ``tmr_valid_bits`` and the VALID class of the campaign switch every bound
+  assertion off with ``$assertoff`` from a valid-bit flip until the first
+  squash after it, for at most 30 cycles, because some issue checks expect a
+  squash in the very next cycle. The commit checker and the model
+  comparison stay on.
+- Issue's own tag counter, scoreboard and E1 forward-control flops have no
+  parity, so one upset there can pick a wrong operand silently. The campaign
+  does not draw them.
+- A correctable word on a wrong path can replace the corrected word that
+  fetch keeps, because fetch now also keeps words of bundles that enter the
+  D to R buffer and are then discarded by a redirect. It needs two upsets in
+  different words to matter.
+- With fetch reading ahead from its own state, program TCM DMA throughput
+  under traffic fell from 443.3 to 361.1 MB/s for reads and from 386.3 to
+  333.0 MB/s for writes (``ptdma_throughput``), and the longest DMA beat wait
+  at the AXI handshakes rose from 6 to 13 cycles (``dma_wait``). Both stay
+  inside the specification.
 - The netlist test of ``make gate-sim`` runs the kernel tests only. Its
   harness (``dv/gate``) reaches the core through its ports, so it loads both
   TCMs and reads the data TCM back over AXI, compares no register file, runs
