@@ -483,10 +483,13 @@ endtask
 // partial DMA writes holds the other. The flipped words are put in the design only, so the
 // model knows nothing of them, and the walk is placed by its position at the detection in a
 // run without them. The code under test sits far above the walk, because the walk would
-// otherwise fix the upset of the bundle under test before it is fetched. Which bank is held
-// in which cycle is seen from the program TCM words, which change in the cycle after each
-// write.
+// otherwise fix the upset of the bundle under test before it is fetched. Fetch leaves the
+// banks to the walk in few cycles of the run, so the walk is started at the halt and runs
+// alone for HELD_LEAD words before the resume, to be well clear of the setup code at the
+// detection. Which bank is held in which cycle is seen from the program TCM words, which
+// change in the cycle after each write.
 localparam int HELD_WINDOW = 48;  // program words in the scrubber's window
+localparam int HELD_LEAD = 200;  // cycles of walk at the halt, one word each
 localparam int HELD_CODE = 'h6000;  // beyond the walk for the whole run
 localparam int HELD_DMA_WORD = (DMA_PTCM_FREE - LDSP_AXI_PTCM_BASE) / 8;
 
@@ -534,6 +537,11 @@ function automatic string held_list(longint stamps[$], longint detect);
   return text;
 endfunction
 
+task automatic held_scrub_start();
+  apb_write(LDSP_APB_SCRUB_CTRL, SCRUB_PEN);
+  repeat (HELD_LEAD) @(posedge clk);
+endtask
+
 task automatic held_run(bit with_error, int bundle_at, int window, int scrub_bank, longint dma_at);
   axi_burst burst;
   int flipped = 0;
@@ -569,8 +577,8 @@ task automatic held_run(bit with_error, int bundle_at, int window, int scrub_ban
   /* verilator unroll_disable */
   foreach (replay_upsets[i]) replay_upset(replay_upsets[i]);
   replay_first = iss_commit_cycle.size();
-  apb_write(LDSP_APB_SCRUB_CTRL, SCRUB_PEN);
-  held_watch = 1;
+  held_watch   = 1;
+  held_scrub_start();
   start_core();
   if (dma_at > 0) begin
     replay_wait_stamp(dma_at);
@@ -637,7 +645,7 @@ task automatic test_timing_ptcm_hold();
   iss_check_on = 1;
   start_core();
   wait_until_halted(4000);
-  apb_write(LDSP_APB_SCRUB_CTRL, SCRUB_PEN);
+  held_scrub_start();
   start_core();
   stat = 0;
   while (iss_cycle < detect) begin
