@@ -87,6 +87,12 @@ Tests that fail are listed here and in ``dv/tests/known_fail.list``.
 Weaknesses found
 ----------------
 
+- The program TCM scrubber walk makes almost no progress while the core runs
+  a short loop, because fetch now reads ahead from its own state, refetches
+  the loop lines with two-line reads, and the scrubber has the lowest rank on
+  the line banks. ``timing_ptcm_hold`` found the walk still at word 4 at the
+  detection cycle, where it was at word 88 before the redesign, and now starts
+  the walk 200 cycles before the core runs. The data TCM walk is not affected.
 - The data TCM grant flops of the drain, repair, rewrite, fix and injection
   are not voted. Each of them backs off a bank that the E1 access or a held
   write is using, so one upset can delay a requester but cannot put two on a
