@@ -194,7 +194,10 @@ endtask
 
 // BANK CONFLICTS
 // The load before each transfer meets a DMA beat on its bank at one of the swept offsets,
-// so it holds in E1 in some runs and the transfer's redirect leaves early.
+// so it holds in E1 in some runs and the transfer's redirect leaves early. The bank is
+// decided a cycle ahead, so a beat that appears behind the first load of the run loses the
+// decision to the second and wins it against the third. Three loads therefore lead the
+// transfer, to put the hold on the load just ahead of it.
 task automatic test_redirect_hold_bank();
   int checked = 0;
   int early = 0;
@@ -204,6 +207,7 @@ task automatic test_redirect_hold_bank();
     int at;
     hold_marker();
     void'(asm_b1(hold_word(1)));
+    void'(asm_b1(hold_word(2)));
     case (block)
       0: at = asm_b1(asm_beq(0, 0, 0));
       1: at = asm_b1(asm_j(0));
@@ -443,6 +447,8 @@ endtask
 // Reset lands in a cycle in which a sent transfer waits in R, then the program runs again
 // from reset and the run is requested in the first cycle after it. Reset drops committed
 // stores that have not drained, so the end state is compared only after the last run.
+// The flag is sampled after the clock edge has settled. Sampled at the edge, it still
+// shows a transfer that issues on that edge, and reset would then find R empty.
 task automatic test_redirect_reset();
   int landed = 0;
   redirect_wait_program();
@@ -456,11 +462,12 @@ task automatic test_redirect_reset();
     iss_check_on = 1;
     start_core();
     repeat (20 + 7 * stop) @(posedge clk);
+    #1;
     while (!u_core.u_scalar.sc_sent_q && waited < 400) begin
       @(posedge clk);
+      #1;
       waited++;
     end
-    #1;
     if (u_core.u_scalar.sc_sent_q) landed++;
     reset_core(1 + stop % 3);
     check(u_core.u_scalar.sc_sent_q === 1'b0, "the redirect flag survived reset");
