@@ -8,6 +8,7 @@ module ldsp_lsu_sva (
     input logic        hold_next,
     input logic        next_blocked,
     input logic        ls_core_req_r,
+    input logic        dt_core_win_r,
     input logic        ls_v_e1,
     input logic        ls_alloc_e1,
     input logic        ls_read_e1,
@@ -122,9 +123,13 @@ module ldsp_lsu_sva (
   a_hold_has_access :
   assert property (@(posedge clk) disable iff (!rst_n) ls_hold_e1 |-> ls_v_e1);
 
+  // A read leaves E1 only with the banks it won in the cycle before, whether it
+  // came straight from R or was held.
   a_access_leaves_granted :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ls_v_e1 && ls_read_e1 && !ls_hold_e1 |-> ls_core_req_e1 && dt_core_gnt_e1);
+    ls_v_e1 && ls_read_e1 && !ls_hold_e1 |-> ls_core_req_e1 && dt_core_gnt_e1 && $past(
+      ls_core_req_r && dt_core_win_r
+  ));
 
   // A load behind a store to the same word holds until the entry has drained.
   a_read_sees_no_older_store :
@@ -153,7 +158,9 @@ bind ldsp_lsu ldsp_lsu_sva u_lsu_sva (
     .hold_next(hold_next),
     .next_blocked(next_blocked),
     .ls_core_req_r(ls_core_req_r),
+    .dt_core_win_r(dt_core_win_r),
     .ls_v_e1(ls_v_e1),
+    .ls_read_e1(ls_read_e1_q),
     .ls_alloc_e1(ls_alloc_e1_q),
     .ls_overlap_e1(ls_overlap_e1),
     .ls_core_req_e1(ls_core_req_e1),
