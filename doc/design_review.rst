@@ -436,7 +436,8 @@ failing case with it.
        L + 2 from the same bank, so that bundle commits late.
      - medium
      - None in the RTL. The repair starts only after the replay's redirect
-       read, and the measured worst case stays inside the limit.
+       read, and the measured worst case is 11 cycles with a partial DMA
+       beat on the line bank, inside the limit of 12.
      - ``dr2_ptcm_repair_next``, ``timing_ptcm_hold``
    * - DR-44
      - The bank grants are now flops. An upset that moves a bank's grant to
