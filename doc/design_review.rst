@@ -424,12 +424,12 @@ failing case with it.
        read-modify-write holds b. A partial DMA write and a DMA read to b
        arrive after the detection, rank above the core access once they
        have lost, and run ahead of the replayed load, which then commits 13
-       cycles late.
+       cycles late, or 14 with the registered replay.
      - high
      - Not fixed. The proposed fix keeps new DMA beats and the scrubber off
        a bank with a pending repair until the replayed access is granted.
        Listed in the known issues.
-     - ``dr2_dtcm_repair_dma`` (fails, 13 cycles)
+     - ``dr2_dtcm_repair_dma`` (fails, 14 cycles)
    * - DR-43
      - A fetched word of bundle A in line L is corrected, and the program TCM
        repair of L then holds its bank while the bundle behind A needs line

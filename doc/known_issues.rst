@@ -46,8 +46,8 @@ Targets not met or not measured
   campaign now has classes for the squash copies, the replay and repair
   requests, the stage valid bits and the hold copies, which have run only in
   a campaign of 200 runs with an even draw over the classes.
-- One correctable data TCM error can add 13 cycles, one more than the
-  specification allows, when a scrubber read-modify-write holds the bank at
+- One correctable data TCM error can add 14 cycles, two more than the
+  specification allows (13 before the redesign), when a scrubber read-modify-write holds the bank at
   the detection and a partial DMA write and a DMA read to the same bank arrive
   just after it. Both DMA beats rank above the replayed access once they
   have lost, so they run ahead of it (``dr2_dtcm_repair_dma``, also on the
@@ -81,7 +81,7 @@ Failing tests
 Tests that fail are listed here and in ``dv/tests/known_fail.list``.
 
 - ``dr2_dtcm_repair_dma``. One correctable data TCM error under a scrubber
-  read-modify-write and partial DMA writes to its bank adds 13 cycles, above
+  read-modify-write and partial DMA writes to its bank adds 14 cycles, above
   the limit of 12 (see above).
 
 Weaknesses found
