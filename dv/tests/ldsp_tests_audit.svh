@@ -240,13 +240,14 @@ endtask
 // programs, and up to twelve until one is found. A random program seldom holds a store in
 // a given entry, so the store buffer takes up to forty, each in an address and mask word,
 // which every occupied entry checks. Every run must end as the model does, and at least
-// one upset of each array must be found and logged.
+// one upset of each array must be found and logged. The voted flops and valid bits that
+// follow the arrays in the campaign table log nothing by design, so the tmr_ tests take them.
 task automatic test_audit_random_arrays(int seed);
-  int found[CAMPAIGN_ARRAYS];
+  int found[CAMPAIGN_OLD_ARRAYS];
   campaign_build_table();
   void'($urandom(seed * 7919 + 3));
   /* verilator unroll_disable */
-  for (int pick = 0; pick < CAMPAIGN_ARRAYS; pick++) begin
+  for (int pick = 0; pick < CAMPAIGN_OLD_ARRAYS; pick++) begin
     bit stbuf = campaign_table[pick].array == LDSP_ARR_STBUF;
     int limit = stbuf ? 40 : 12;
     found[pick] = 0;
