@@ -619,6 +619,12 @@ macros of the two TCMs.
      - 1,382,709
      - 100.0 %
 
+After the control redesign ``make synth`` gives 328,406 cells with the
+macros (28,878 flops, 9,216,363 um2), 3,150 cells more than the table below.
+Most of the growth is in the load-store unit (45,806 cells, up from 43,618),
+which now holds the store-buffer head registers and the hold copies, and in
+decode (3,721 cells, up from 2,736), which holds the D to R buffer.
+
 The table is from the revision with both rounds of timing changes and with
 the E3 load correction cut to the nine words a load can use. The standard
 cells take 4.90 mm2 (325,256 cells with the 38 macros counted as cells,

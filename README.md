@@ -180,7 +180,7 @@ with it. Targets are the specification's.
 | Replay progress: commit or trap within 20 cycles besides E1 holds, two replays at most | proved | unbounded proof, given the pipeline's return 9 cycles after the squash | `make formal` |
 | Murphi, bank-word protocol | no error within five minutes | 7,777,914 states, no error, 116 s | `make model` |
 | Murphi, pipeline | no error within five minutes | 3,540,051 states, no error, 76 s | `make model` |
-| Standard cells after synthesis (SRAM macros excluded) | none set | 325,218 cells, 4.90 mm2, on the revision before the control redesign | `make synth` |
+| Standard cells after synthesis (SRAM macros excluded) | none set | 328,368 cells, 4.97 mm2 (325,218 cells and 4.90 mm2 before the control redesign) | `make synth` |
 | Setup slack at the slow corner, 64 MHz, after global placement | not negative | -26.68 ns, TNS -293,991 ns after the first round of timing changes (was -38.29 ns). The second round and the control redesign were not placed (`doc/timing.rst`) | `make pnr-place-timing` |
 | Unit timing of the redesigned modules, slow corner, no wires, unit port budgets | no negative slack | every flop-to-flop path meets, with 3.96 ns of slack or more; paths that cross a module in one cycle still fail, worst -9.30 ns in `ldsp_dtcm` (`doc/timing.rst`) | `make unit-timing` |
 | Unit layout, every net routed, no DRC violation, no negative setup or hold slack at both corners | every unit | `ldsp_axi`: 0 unrouted nets, 0 DRC violations, setup +1.06 ns slow and +3.25 ns fast, hold +0.40 ns slow and +0.02 ns fast. The other 19 unit runs were not made | `make pnr` |
