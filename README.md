@@ -186,7 +186,7 @@ with it. Targets are the specification's.
 | Unit layout, every net routed, no DRC violation, no negative setup or hold slack at both corners | every unit | `ldsp_axi`: 0 unrouted nets, 0 DRC violations, setup +1.06 ns slow and +3.25 ns fast, hold +0.40 ns slow and +0.02 ns fast. The other 19 unit runs were not made | `make pnr` |
 | Control outputs after reset from X, SG13G2 netlist in Icarus | every control output known | every control output known from the first cycle after reset through 400 idle cycles, on the revision before the control redesign | `make gate-sim` |
 | One top-level test on the SG13G2 netlist | passes | `kernel_dot` passes on the flattened netlist in Verilator in 21,421 cycles, the same count as the same harness on the RTL, with the data TCM read over AXI and compared against NumPy and the model. `kernel_fir` and `kernel_fft` passed on the netlist of the revision before the reset fixes. Not rerun after the control redesign | `make gate-sim` |
-| Store-buffer flags on the SG13G2 netlist | three flops per bit, one upset masked | 84 flops, all six upsets masked, on the revision before the control redesign | `make tmr-netlist` |
+| Voted registers on the SG13G2 netlist | three flops per bit, one upset masked | each of the 20 voted registers of `dv/unit/tmr/ldsp_tmr_regs.txt` (store-buffer pointers and flags, 6 hold copies, 8 squash copies, the replay and repair requests) is three distinct flops per bit. The store-buffer flags, 84 flops, mask all six upsets in simulation of the netlist | `make tmr-netlist` |
 | One upset in one flop of a voted hold or squash copy, a replay or repair request, or a stage valid bit | ends identical to the model | every flop of the 8 squash copies and the replay and repair requests both ways (`tmr_squash_copies`, `tmr_replay_repair`), every flop of the 6 hold copies (`tmr_hold_copies`), 10 stage valid bits in a bubble and in a bundle, each caught as a parity error and refetched (`tmr_valid_bits`) | `make test` |
 
 `make ci` through `.ci/run`, on a clean clone of commit 729b4c1 (the commit
