@@ -33,9 +33,9 @@ Targets not met or not measured
   registers in C (their uncorrectable flag and the corrected PC and
   interrupt-enable words). Every other check reaches C as a registered flag
   or a parity check of C's own registers.
-- ``make gate-sim`` was not run after the control redesign, so its figures
-  in the README are from the revision before it. ``make synth`` and
-  ``make tmr-netlist`` were run on the redesigned core.
+- The kernel test of ``make gate-sim`` on the netlist was not run after the
+  control redesign. Its reset check from X passes on the new netlist, and
+  ``make synth`` and ``make tmr-netlist`` were run on it.
 - The 10,000 runs of the upset campaign (``make campaign``, seeds 1 to
   10,000) ran on the RTL from before the reset fixes of the data TCM and the
   AXI responses, the cut of the E3 load decoders to nine words and the

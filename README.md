@@ -171,8 +171,8 @@ with it. Targets are the specification's.
 | Lint, Verilator `-Wall` and slang | clean | clean | `make lint` |
 | Latches, loops, undriven or multiply driven nets | none | none | `make elab` |
 | One-line RTL mutants killed | every joined row, at most two waived | 30 rows run (15 control, 15 data) and 2 waived: 28 killed by their named tests and 2 proved equivalent, row 2 with eqy and row 37 (a reset value of the E1 bank set) by a SymbiYosys induction step from the states that reset leads to, with the base argued. Row 10 left the table with its line in the commit unit, and row 38 was drawn in its place (`doc/test_plan.rst`) | `make mutants` (in `make ci`) |
-| RTL lines hit under `rtl/`, top-level and unit tests | at least 90 % | 100.0 % of 1,948 | `make coverage` (in `make ci`) |
-| RTL branches hit under `rtl/` | at least 90 % | 97.6 % of 4,516 | `make coverage` (in `make ci`) |
+| RTL lines hit under `rtl/`, top-level and unit tests | at least 90 % | 100.0 % of 2,051 | `make coverage` (in `make ci`) |
+| RTL branches hit under `rtl/` | at least 90 % | 97.7 % of 4,823 | `make coverage` (in `make ci`) |
 | Test-plan cover-point bins hit | every cover point reported | 529 of 529 | `make coverage` (in `make ci`) |
 | Data TCM arbiter: one grant per bank, whole core and drain grants, held bank kept, DMA wait below 16 cycles | proved | unbounded proof without upsets (longest wait reached 3 cycles), bounded proof to depth 22 with repairs, injections and correctable reads | `make formal` |
 | Program TCM arbiter: the same for both line banks, and an overdue DMA beat served ahead of repair clients and injections | proved | unbounded proof without upsets (longest wait reached 2 cycles), bounded proof to depth 32 with replays, repairs, injections and correctable reads | `make formal` |
@@ -184,18 +184,20 @@ with it. Targets are the specification's.
 | Setup slack at the slow corner, 64 MHz, after global placement | not negative | -26.68 ns, TNS -293,991 ns after the first round of timing changes (was -38.29 ns). The second round and the control redesign were not placed (`doc/timing.rst`) | `make pnr-place-timing` |
 | Unit timing of the redesigned modules, slow corner, no wires, unit port budgets | no negative slack | every flop-to-flop path meets, with 3.96 ns of slack or more; paths that cross a module in one cycle still fail, worst -9.30 ns in `ldsp_dtcm` (`doc/timing.rst`) | `make unit-timing` |
 | Unit layout, every net routed, no DRC violation, no negative setup or hold slack at both corners | every unit | `ldsp_axi`: 0 unrouted nets, 0 DRC violations, setup +1.06 ns slow and +3.25 ns fast, hold +0.40 ns slow and +0.02 ns fast. The other 19 unit runs were not made | `make pnr` |
-| Control outputs after reset from X, SG13G2 netlist in Icarus | every control output known | every control output known from the first cycle after reset through 400 idle cycles, on the revision before the control redesign | `make gate-sim` |
+| Control outputs after reset from X, SG13G2 netlist in Icarus | every control output known | every control output known from the first cycle after reset through 400 idle cycles, on the netlist of the redesigned core | `make gate-sim` |
 | One top-level test on the SG13G2 netlist | passes | `kernel_dot` passes on the flattened netlist in Verilator in 21,421 cycles, the same count as the same harness on the RTL, with the data TCM read over AXI and compared against NumPy and the model. `kernel_fir` and `kernel_fft` passed on the netlist of the revision before the reset fixes. Not rerun after the control redesign | `make gate-sim` |
 | Voted registers on the SG13G2 netlist | three flops per bit, one upset masked | each of the 20 voted registers of `dv/unit/tmr/ldsp_tmr_regs.txt` (store-buffer pointers and flags, 6 hold copies, 8 squash copies, the replay and repair requests) is three distinct flops per bit. The store-buffer flags, 84 flops, mask all six upsets in simulation of the netlist | `make tmr-netlist` |
 | One upset in one flop of a voted hold or squash copy, a replay or repair request, or a stage valid bit | ends identical to the model | every flop of the 8 squash copies and the replay and repair requests both ways (`tmr_squash_copies`, `tmr_replay_repair`), every flop of the 6 hold copies (`tmr_hold_copies`), 10 stage valid bits in a bubble and in a bundle, each caught as a parity error and refetched (`tmr_valid_bits`) | `make test` |
 
-`make ci` through `.ci/run`, on a clean clone of commit 729b4c1 (the commit
-before the one that wrote these results into the documents) with an empty home
-folder and `JOBS=8` on this 8-core machine, passed in 1,502 s (25.0 min), with
-341 checks passed and one listed known failure (`audit_meet_three`). The
-one-minute load average was 10 to 13 near its end, mostly the run's own
-processes. It started with 78,098 MB free, and the build folder peaked at
-2,146 MB. The steps took 19 s for Verilator lint, 3 s for slang and 40 s for
-elaboration, beside 401 s for the top-level testbench build, 211 s of unit
-testbenches and 308 s of proofs. The instrumented top-level tests then took
-1,079 s beside 1,006 s of mutants, and the coverage merge 21 s.
+`make ci` through `.ci/run`, on a clean clone of commit 9c1cf32 with an empty
+home folder and `JOBS=8` on this 8-core machine, took 1,475 s (24.6 min):
+360 checks passed, the listed known failure `dr2_dtcm_repair_dma` failed, and
+the equivalence proof of mutant row 02 failed, because the row's line number
+had come to point at another statement with the same text. Commit ae1ce64
+points it back, and on a clean clone of that commit all 30 mutant rows and
+every top-level test but the known failure passed again in `.ci/run`. The
+first run started with 59,748 MB free and the build folder peaked at
+2,551 MB. Its steps took 12 s for Verilator lint, 2 s for slang and 14 s for
+elaboration, beside 275 s for the top-level testbench build, 123 s of unit
+testbenches and 273 s of proofs. The instrumented top-level tests then took
+1,184 s beside 1,125 s of mutants, and the coverage merge 16 s.
