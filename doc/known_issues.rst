@@ -84,6 +84,10 @@ Tests that fail are listed here and in ``dv/tests/known_fail.list``.
 Weaknesses found
 ----------------
 
+- The cover point ``cg_dtcm_arbiter.cp_core_hold`` (a core E1 access on a
+  bank held by a read-modify-write) is no longer hit, because the bank
+  decision is made a cycle ahead and keeps the core off a held bank. It is
+  reported as missed by ``make coverage`` (528 of 529 bins).
 - The program TCM scrubber walk makes almost no progress while the core runs
   a short loop, because fetch now reads ahead from its own state, refetches
   the loop lines with two-line reads, and the scrubber has the lowest rank on

@@ -173,7 +173,7 @@ with it. Targets are the specification's.
 | One-line RTL mutants killed | every joined row, at most two waived | 30 rows run (15 control, 15 data) and 2 waived: 28 killed by their named tests and 2 proved equivalent, row 2 with eqy and row 37 (a reset value of the E1 bank set) by a SymbiYosys induction step from the states that reset leads to, with the base argued. Row 10 left the table with its line in the commit unit, and row 38 was drawn in its place (`doc/test_plan.rst`) | `make mutants` (in `make ci`) |
 | RTL lines hit under `rtl/`, top-level and unit tests | at least 90 % | 100.0 % of 2,051 | `make coverage` (in `make ci`) |
 | RTL branches hit under `rtl/` | at least 90 % | 97.7 % of 4,823 | `make coverage` (in `make ci`) |
-| Test-plan cover-point bins hit | every cover point reported | 529 of 529 | `make coverage` (in `make ci`) |
+| Test-plan cover-point bins hit | every cover point reported | 528 of 529: `cg_dtcm_arbiter.cp_core_hold` (a core E1 access on a bank held by a read-modify-write) is missed, because the bank decision a cycle ahead keeps the core off a held bank | `make coverage` (in `make ci`) |
 | Data TCM arbiter: one grant per bank, whole core and drain grants, held bank kept, DMA wait below 16 cycles | proved | unbounded proof without upsets (longest wait reached 3 cycles), bounded proof to depth 22 with repairs, injections and correctable reads | `make formal` |
 | Program TCM arbiter: the same for both line banks, and an overdue DMA beat served ahead of repair clients and injections | proved | unbounded proof without upsets (longest wait reached 2 cycles), bounded proof to depth 32 with replays, repairs, injections and correctable reads | `make formal` |
 | Commit atomicity | proved | unbounded proof | `make formal` |
@@ -194,8 +194,8 @@ home folder and `JOBS=8` on this 8-core machine, took 1,475 s (24.6 min):
 360 checks passed, the listed known failure `dr2_dtcm_repair_dma` failed, and
 the equivalence proof of mutant row 02 failed, because the row's line number
 had come to point at another statement with the same text. Commit ae1ce64
-points it back, and on a clean clone of that commit all 30 mutant rows and
-every top-level test but the known failure passed again in `.ci/run`. The
+points it back, and `.ci/run` on a clean clone of that commit passed in
+1,661 s (27.7 min) with 361 checks passed and the one known failure. The
 first run started with 59,748 MB free and the build folder peaked at
 2,551 MB. Its steps took 12 s for Verilator lint, 2 s for slang and 14 s for
 elaboration, beside 275 s for the top-level testbench build, 123 s of unit
