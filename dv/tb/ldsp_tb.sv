@@ -451,6 +451,8 @@ module ldsp_tb;
   `include "ldsp_tests_timing.svh"
   `include "ldsp_tests_review2.svh"
   `include "ldsp_tests_tmr.svh"
+  `include "ldsp_tests_defects.svh"
+  `include "ldsp_tests_bounds.svh"
 
   function automatic void prepare_memories(int seed);
     void'($urandom(seed));
@@ -487,6 +489,8 @@ module ldsp_tb;
     if (!known) timing_test(name, known);
     if (!known) review2_test(name, known);
     if (!known) tmr_test(name, known);
+    if (!known) defects_test(name, known);
+    if (!known) bounds_test(name, known);
     if (!known) fail($sformatf("unknown test %s", name));
   endtask
 
