@@ -144,6 +144,28 @@ they act two to three cycles after they change. Every other input must meet
 setup and hold to ``clk``. Outputs change only after a rising edge of
 ``clk``, except ``pready``.
 
+The core is timed (``syn/ldsp_core.sdc``) with 40 % of the period on each
+side left to the SoC fabric and with 0.3 ns of clock uncertainty. The delays
+count from the rising edge of ``clk`` at the clock port of the core, and the
+release of ``rst_n`` is timed as recovery and removal against them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Ports
+     - Maximum delay
+     - Minimum delay
+   * - Inputs, ``rst_n`` included
+     - 6.25 ns
+     - 0.5 ns
+   * - Outputs
+     - 6.25 ns
+     - 0.5 ns
+   * - ``irq_i``, ``halt_i``, ``run_i``
+     - not timed
+     - not timed
+
 Reset
 -----
 

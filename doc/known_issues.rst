@@ -26,9 +26,11 @@ Targets not met or not measured
   (``make pnr-place-timing``), and has not been placed since.
 - ``make pnr`` lays the core out unit by unit, but only ``ldsp_axi`` has
   been run to the end, where it meets every figure. The other 19 unit runs
-  have not been made. ``ldsp_apb`` decodes its register write enables from
-  ``paddr`` in the same cycle and misses its unit budget by 2.62 ns, so its
-  run cannot close until those enables come from flops.
+  have not been made, and the ``ldsp_axi`` run was timed with 6.0 ns on the
+  AXI ports, 0.25 ns less than the core port budget. ``ldsp_apb`` decodes
+  its register write enables from ``paddr`` in the same cycle and misses its
+  unit budget by 2.87 ns (``make unit-timing UNIT=ldsp_apb``), so its run
+  cannot close until those enables come from flops.
 - The commit enable still passes through the SECDED decode of the control
   registers in C (their uncorrectable flag and the corrected PC and
   interrupt-enable words). Every other check reaches C as a registered flag
@@ -85,9 +87,9 @@ Weaknesses found
 ----------------
 
 - The cover point ``cg_dtcm_arbiter.cp_core_hold`` (a core E1 access on a
-  bank held by a read-modify-write) is no longer hit, because the bank
+  bank held by a read-modify-write) can no longer be hit, because the bank
   decision is made a cycle ahead and keeps the core off a held bank. It is
-  reported as missed by ``make coverage`` (528 of 529 bins).
+  waived with that reason in ``dv/coverage/ldsp_cover_bins.waive``.
 - The program TCM scrubber walk makes almost no progress while the core runs
   a short loop, because fetch now reads ahead from its own state, refetches
   the loop lines with two-line reads, and the scrubber has the lowest rank on

@@ -2037,16 +2037,27 @@ several points (both arms of an ``if``, a conditional operator) gives one
 branch per point. Testbench files do not count.
 
 The target is the specification's, 90 % of the lines and 90 % of the
-branches. A figure below it is printed as a miss and goes into the known
-issues, and the report lists every line with a missed point, so that tests
-can be written for it. The target fails when a tool, a file or a report
-section is missing, or when a run crashes or writes no data. A test listed
-as a known failure may end without data.
+branches, and every cover bin hit. A figure below 90 % fails the target, and
+the report lists every line with a missed point, so that tests can be written
+for it. A bin that is never hit fails the target unless
+``dv/coverage/ldsp_cover_bins.waive`` lists it, one bin per line with the
+reason it cannot be reached. A listed bin that is hit, or that does not
+exist, fails too. The target also fails when a tool, a file, a result list
+or a report section is missing or cannot be read, or when a run crashes or
+writes no data. A test listed as a known failure may end without data.
 
 Exclusions are the ``coverage_off`` lines of ``dv/coverage/ldsp_coverage.vlt``,
 each under its reason, and the report prints the excluded source lines. Only
 code that no input can reach is excluded. Today that is the two
 elaboration-time functions that build the SECDED tables.
+
+The one waived bin is ``cg_dtcm_arbiter.cp_core_hold``, a core access in E1
+on a bank held by a read-modify-write. An access enters E1 only after its
+banks won the decision in R (``dt_core_win_r``), which stands back from
+every bank in ``rmw_hold_next``, and ``rmw_hold`` in the next cycle is
+exactly that mask. The bin therefore needs the case that
+``a_hold_keeps_bank`` and ``a_hold_known_ahead`` check in every run and that
+the unbounded arbiter proof excludes.
 
 The MAC unit testbench is not built with coverage, because its instrumented
 build takes longer than CI allows. The top-level tests reach every line and

@@ -62,8 +62,8 @@ their budget by name and direction, so the same file serves every unit.
      - 9.5 ns
      - 0.1 ns
    * - Ports of the core (AXI and APB)
-     - 9.625 ns
-     - 6.0 ns
+     - 9.375 ns
+     - 6.25 ns
      - 0.5 ns
 
 A maximum output delay is the period less the departure time, so an ordinary
@@ -102,7 +102,7 @@ operands, so the split begins at the register indices of decode:
 The TCM read data is not a control signal, but it leaves a macro 7.3 ns to
 7.5 ns after the clock and is only captured or checked in the next unit, so
 it gets a budget of its own. ``syn/ldsp_core.sdc`` keeps the budgets of the
-whole core, with 6.0 ns (max) and 0.5 ns (min) on every port, the reset
+whole core, with 6.25 ns (max) and 0.5 ns (min) on every port, the reset
 timed as recovery and removal, and a false path from the interrupt, halt and
 run inputs, which enter only through the two-flop synchronizer
 ``ldsp_sync``.
@@ -413,7 +413,9 @@ setup and hold in that report.
 
 ``ldsp_axi`` is the first unit laid out to the end, a unit that the
 control-path changes do not touch. It ran with two threads and took
-29 minutes on the shared machine, most of it global and detailed routing::
+29 minutes on the shared machine, most of it global and detailed routing.
+It was timed with 6.0 ns on the AXI ports, before the core port budget
+became 6.25 ns, and has not been run again::
 
     make pnr UNIT=ldsp_axi JOBS=2
 
@@ -457,7 +459,7 @@ flow's reports do not list them apart.
 ``ldsp_apb`` was started first and stopped in global routing. Its register
 write enables (``apb_scr_ctrl_we`` and the others) are decoded from
 ``paddr`` in the same cycle, so an input-to-output path of a core port
-(6.0 ns) and an ordinary output (5.0 ns) can never meet its budget. The
+(6.25 ns) and an ordinary output (5.0 ns) can never meet its budget. The
 setup repair of global routing was still at work on these paths after
 18 minutes when the run was stopped.
 

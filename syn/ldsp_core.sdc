@@ -3,17 +3,18 @@ create_clock -name clk -period 15.625 [get_ports clk]
 set_clock_uncertainty 0.3 [get_clocks clk]
 
 # PORT BUDGETS
-# The SoC fabric owns 40 % of the period on each side. The minimum delays
-# assume at least one flop-to-flop hop of 0.5 ns outside the core.
+# The SoC fabric owns 40 % of the period on each side (6.25 ns). The
+# minimum delays assume at least one flop-to-flop hop of 0.5 ns outside the
+# core.
 set inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
-set_input_delay -clock clk -max 6.0 $inputs
+set_input_delay -clock clk -max 6.25 $inputs
 set_input_delay -clock clk -min 0.5 $inputs
-set_output_delay -clock clk -max 6.0 [all_outputs]
+set_output_delay -clock clk -max 6.25 [all_outputs]
 set_output_delay -clock clk -min 0.5 [all_outputs]
 
 # The reset is released synchronously by the SoC reset controller, so its
 # release is timed as recovery and removal against these delays.
-set_input_delay -clock clk -max 6.0 [get_ports rst_n]
+set_input_delay -clock clk -max 6.25 [get_ports rst_n]
 set_input_delay -clock clk -min 0.5 [get_ports rst_n]
 
 # DRIVE AND LOAD

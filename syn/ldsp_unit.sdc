@@ -41,7 +41,7 @@ ldsp_ports [concat $inputs [all_outputs]] 5.5 0.1 10.625 0.0
 # CORE PORTS
 # A unit port that is also a port of the core keeps the budget of the core SDC.
 ldsp_ports [get_ports -quiet {s_axi_* psel penable pwrite paddr pwdata prdata pready pslverr}] \
-  6.0 0.5 6.0 0.5
+  6.25 0.5 6.25 0.5
 
 # LATE PATHS BETWEEN UNITS
 # An output on such a path must leave by the given time and its input arrives

@@ -126,7 +126,7 @@ mutants_pid=$!
 timed test_top bash dv/scripts/run_suite.sh tests
 timed coverage check coverage bash dv/scripts/coverage.sh merge
 sed -n '/^RTL lines/,/Total:/p' "$BUILD/coverage/report.txt" 2> /dev/null
-grep -E '^(MISS|MET)' "$BUILD/coverage/report.txt" 2> /dev/null
+grep -E '^(MET|FAIL)|^  ([0-9]+ of [0-9]+ bins hit|waived:)' "$BUILD/coverage/report.txt" 2> /dev/null
 wait $formal_pid
 cat "$BUILD/formal.log"
 wait $mutants_pid

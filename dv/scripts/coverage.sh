@@ -6,6 +6,7 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 build=$(realpath -m "${BUILD:-build}")/coverage
 target=90
 waivers=$root/dv/coverage/ldsp_coverage.vlt
+bin_waivers=$root/dv/coverage/ldsp_cover_bins.waive
 report=$build/report.txt
 known_list=$root/dv/tests/known_fail.list
 # shellcheck source=dv/scripts/sim_env.sh
@@ -34,6 +35,7 @@ for tool in verilator verilator_coverage lcov genhtml python3; do
   command -v "$tool" > /dev/null || fail "missing tool $tool"
 done
 [ -f "$waivers" ] || fail "missing exclusion file $waivers"
+[ -f "$bin_waivers" ] || fail "missing bin waiver file $bin_waivers"
 [ $status -eq 0 ] || exit 1
 
 # INSTRUMENTED RUNS
@@ -55,9 +57,14 @@ runs=0
 if ! grep -qx "PASS tb_build" "$results/tb_build.txt" 2> /dev/null; then
   fail "top-level testbench did not build"
 fi
+for suite in unit top; do
+  [ -s "$results/$suite.raw" ] || fail "no $suite results in $results/$suite.raw"
+done
 while read -r result name rc data _; do
   runs=$((runs + 1))
-  if [ "$data" != yes ] || [ "$rc" -ge 124 ]; then
+  if ! [[ $rc =~ ^[0-9]+$ ]]; then
+    fail "unreadable result line for $name"
+  elif [ "$data" != yes ] || [ "$rc" -ge 124 ]; then
     if is_known "$name"; then
       say "known failure without coverage data: $name"
     elif grep -qw "${name#unit_}" <<< "$ldsp_uncovered_units"; then
@@ -104,14 +111,15 @@ sed -n '/Filename/,/Total:/p' "$build/list.txt" | tee -a "$report"
 grep -q "Total:" "$build/list.txt" || fail "per-file section missing"
 
 # TOTALS AGAINST THE TARGET
-(cd "$root" && lcov --summary "$build/rtl.info" --branch-coverage) > "$build/summary.txt" 2>&1
+(cd "$root" && lcov --summary "$build/rtl.info" --branch-coverage) > "$build/summary.txt" 2>&1 \
+  || fail "lcov --summary failed"
 say ""
 for kind in lines branches; do
   figure=$(awk -v k="$kind" '$1 ~ "^"k"\\.+:" {print $2}' "$build/summary.txt" | tr -d '%')
-  if [ -z "$figure" ]; then
+  if ! [[ $figure =~ ^[0-9]+(\.[0-9]+)?$ ]]; then
     fail "no $kind figure in the summary"
   elif awk -v f="$figure" -v t="$target" 'BEGIN {exit !(f < t)}'; then
-    say "MISS $kind: $figure % of the RTL, target $target %"
+    fail "$kind $figure % of the RTL, under the target of $target %"
   else
     say "MET $kind: $figure % of the RTL, target $target %"
   fi
@@ -143,22 +151,23 @@ verilator_coverage --annotate "$build/annotated" --annotate-min 1 "$build/merged
 say ""
 say "Missed RTL lines (% nothing hit, ~ a branch missed)"
 # The annotated copies are named by file name alone, which is unique in rtl/.
-annotated=0
+# Only files with a missed point get a copy, so a fully hit RTL has none.
+grep -q "Annotation Summary" "$build/logs/annotate.log" || fail "missed-line section missing"
 while IFS= read -r path; do
   copy=$build/annotated/$(basename "$path")
   [ -f "$copy" ] || continue
   grep -qx "$(basename "$path")" <<< "$whole" && continue
-  annotated=$((annotated + 1))
   awk -v f="$path" '/^[%~][0-9]/ {printf "  %s:%d: %s\n", f, FNR - 1, $0}' "$copy"
 done < <(cd "$root" && find rtl -name '*.v' -o -name '*.vh' | sort) > "$build/missed.txt"
 tee -a "$report" < "$build/missed.txt"
 say "  $(wc -l < "$build/missed.txt") lines"
-[ $annotated -gt 0 ] || fail "missed-line section missing"
 
 # COVER POINTS
+# A waiver of a bin that was hit or that does not exist fails as well, so the
+# list names only bins that cannot be reached.
 say ""
 say "Cover points of the test plan (covergroups in dv/bind/ldsp_cover.sv)"
-python3 - "$build/merged.dat" > "$build/cover.txt" << 'PY' || fail "cover-point section missing"
+python3 - "$build/merged.dat" "$bin_waivers" > "$build/cover.txt" 2> "$build/cover_fail.txt" << 'PY'
 import collections, re, sys
 bins = collections.OrderedDict()
 for line in open(sys.argv[1]):
@@ -169,6 +178,17 @@ for line in open(sys.argv[1]):
     bins[name] = bins.get(name, 0) + int(count)
 if not bins:
     sys.exit(1)
+
+waived = collections.OrderedDict()
+for number, line in enumerate(open(sys.argv[2]), 1):
+    fields = line.split(None, 1)
+    if not fields or fields[0].startswith("#"):
+        continue
+    if len(fields) < 2:
+        print(f"waiver on line {number} has no reason", file=sys.stderr)
+        continue
+    waived[fields[0]] = fields[1].strip()
+
 groups = collections.OrderedDict()
 for name, count in bins.items():
     group = name.rsplit(".", 1)[0]
@@ -177,12 +197,28 @@ for name, count in bins.items():
 for group, (hit, total) in groups.items():
     print(f"  {group:60s} {hit:5d} of {total:5d} bins hit")
 print()
+hit = sum(count > 0 for count in bins.values())
+print(f"  {hit} of {len(bins)} bins hit, {len(waived)} waived")
 for name, count in bins.items():
-    if count == 0:
-        print(f"  never hit: {name}")
+    if count > 0 and name in waived:
+        print(f"waived bin was hit: {name}", file=sys.stderr)
+    elif count == 0 and name in waived:
+        print(f"  waived: {name} ({waived[name]})")
+    elif count == 0:
+        print(f"bin never hit and not waived: {name}", file=sys.stderr)
+for name in waived:
+    if name not in bins:
+        print(f"waiver names no bin: {name}", file=sys.stderr)
 PY
+cover_status=$?
 tee -a "$report" < "$build/cover.txt"
-grep -q "bins hit" "$build/cover.txt" || fail "no covergroup bins recorded"
+if [ $cover_status -ne 0 ] || ! grep -q "bins hit" "$build/cover.txt"; then
+  fail "cover-point section missing"
+  tail -5 "$build/cover_fail.txt"
+fi
+while IFS= read -r problem; do
+  fail "$problem"
+done < <([ $cover_status -eq 0 ] && cat "$build/cover_fail.txt")
 
 say ""
 say "Report: $report"
