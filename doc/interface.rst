@@ -120,11 +120,14 @@ Ports
    * - ``halt_i``
      - in
      - 1
-     - Halt request while high, asynchronous
+     - Halt request while high, asynchronous. It must stay high until
+       ``halted_o`` is 1.
    * - ``run_i``
      - in
      - 1
-     - A rising edge starts or resumes a halted core, asynchronous
+     - A rising edge starts or resumes a halted core, asynchronous. It must
+       stay high for at least two cycles and must rise at least three cycles
+       after ``halt_i`` falls.
    * - ``err_irq_o``
      - out
      - 1
@@ -187,9 +190,11 @@ on a TCM bank when reset asserts is abandoned, and the word keeps its old
 value. The synchronizers clear to 0, so ``run_i`` held high through reset
 counts as a rising edge after reset and starts the core.
 
-The AXI ready outputs rise at the first rising edge of ``clk`` after
-``rst_n`` is released. An AXI transfer presented in the first cycle after
-reset waits until then and is handled normally. APB is ready in that first
+``rst_n`` is the AXI ARESETn of the port. The AXI master and the path to the
+port must be reset with the core, and bursts in progress when reset asserts
+are lost without a response. The AXI ready outputs rise at the first rising
+edge of ``clk`` after ``rst_n`` is released. An AXI transfer presented in the
+first cycle after reset waits until then and is handled normally. APB is ready in that first
 cycle.
 
 Run and halt
@@ -203,7 +208,9 @@ committed PC. The HALT instruction also halts the core, after it has
 committed, with the committed PC at its successor. A later run request
 resumes at the committed PC. Run requests are ignored while the core is
 running, while ``halt_i`` is high and after a fatal halt. A write with both
-CTRL bits set halts.
+CTRL bits set halts. The core acts on ``halt_i`` as it stands and keeps no
+request of its own, so a pulse that falls in a squash cycle or during a replay
+is lost.
 
 While halted, the core fetches nothing and commits nothing, and CYCLES does
 not count. AXI and APB work as usual, so programs and data are loaded while
@@ -217,7 +224,8 @@ it.
 APB registers
 -------------
 
-Every transfer completes in its access phase without wait states. A read of
+Every transfer completes in its access phase without wait states. A read
+returns the register as it stood in the setup phase. A read of
 an offset not listed below returns PSLVERR with PRDATA 0. A write to such an offset or to a read-only
 register returns PSLVERR and has no effect. Write-only registers read as 0
 without error.
@@ -321,13 +329,16 @@ without error.
      - MACBUSY
      - RW
      - 0
-     - cycles in which a MAC-slot operation leaves E1. A write clears it.
+     - cycles in which a MAC-slot operation leaves E1. An operation counts
+       also when its bundle is later discarded by a restart. An illegal
+       bundle, or one with a fetch error, has none. A write clears it.
    * - 0x08c
      - STALLS
      - RW
      - 0
-     - cycles, while running, in which issue stalls or E1 holds. A write
-       clears it.
+     - cycles, while running, in which a bundle waits in R or E1 holds. A
+       cycle in which R holds no bundle does not count, and waits of bundles
+       that are later discarded do. A write clears it.
    * - 0x090
      - REPLAYS
      - RW
@@ -397,7 +408,9 @@ control-register check, AXI, data TCM drain, program TCM write, store buffer,
 scrubber and fatal halt. Every failing word of the committed PC and control
 registers counts in the cycle it is found, and every correctable one is
 corrected in that cycle. Among them ELOG keeps the lowest uncorrectable word,
-or else the lowest correctable one.
+or else the lowest correctable one. An uncorrectable control word and the
+fatal halt it causes are events of one cycle, so ELOG keeps the CTRL event
+and both count.
 An event that causes a precise ECC trap also writes the trap record (TREC).
 TREC is written only when its VALID bit is clear. A trap while it is set only
 sets TREC OVERFLOW, so the first trap's record is kept until software clears
@@ -481,9 +494,12 @@ program word (for the program TCM its own address, 0x0000 to 0x7ff8, also
 for DMA events), the register index for the scalar file, index*8 + granule for
 the vector file, index*16 + lane for the accumulators, and the entry index
 for the store buffer. It is 0 for PIPE, CTRL and NONE. SLOT is the slot whose
-read or fetch failed (0 SB, 1 LS, 2 VM, 3 VA). A fetch error logs the slot of
-syllable 0, and an event with no bundle logs 0. The syndrome is the code's own
-width (7 or 8 bits) in the low bits. A refetch logs the committed PC in
+read or fetch failed (0 SB, 1 LS, 2 VM, 3 VA). When several slots read the
+failing register, SLOT names the first of them in the order SB, LS, VA for
+scalar reads and VM, VA, LS for vector reads. A fetch error logs the slot of
+syllable 0, and an event with no bundle logs 0. A PIPE event logs SLOT of
+the unit whose parity failed (SB for the bundle and PC copy) and SYNDROME 0.
+The syndrome is the code's own width (7 or 8 bits) in the low bits. A refetch logs the committed PC in
 ELOG_PC, because the PC carried with the bundle may be the value that failed.
 An error in the committed PC or a control register is logged as CTRL with
 source CHECK, and a fatal halt as NONE with source CHECK.
@@ -493,6 +509,11 @@ a drain that finds an uncorrectable word, an uncorrectable DMA read, a DMA
 partial write that wrote poison, an uncorrectable store-buffer entry, an
 uncorrectable word found by the scrubber, and a fatal halt. It stays set until ELOG_CLR bit 2 is written. Correctable events
 and precise traps do not set it.
+
+A DMA event shows in ERRCNT and ERRIRQ at most 4 cycles, and in ELOG at most
+8 cycles, after the AXI response that reports it (SLVERR, or OKAY for a
+corrected read). Read events go ahead of waiting write events, so a run of
+correctable read beats delays the write events further.
 
 When a register update and a clear from APB fall in the same cycle, the clear
 is applied first and the event second. An event is therefore never lost: the
@@ -543,7 +564,9 @@ before them.
 
 Reads always read whole 64-bit words. A correctable error is corrected in the
 returned data, logged (source DMA) and the beat answers OKAY, and the stored
-word is then rewritten corrected by a repair (see Replay and repair). An uncorrectable
+word is then rewritten corrected by a repair (see Replay and repair). Each
+beat that reads a correctable word before its rewrite logs its own event, so
+one word can log more than once in a narrow or FIXED burst. An uncorrectable
 word answers SLVERR on that beat, its data is not valid, and the event is
 logged and sets ERRIRQ. The write response of a burst is SLVERR if any beat
 wrote poison, DECERR if the burst was outside both targets, and OKAY
@@ -561,8 +584,12 @@ which it is presented to its TCM and refused, from its first presentation to
 its grant. Each channel presents one beat at a time, in burst order, and a
 refused beat stays presented unchanged. With no competing requester a channel
 moves one beat per cycle, and a beat is presented two cycles after its
-address handshake (its write data permitting). Read data reaches the R
-channel three cycles after the beat's grant.
+address handshake (its write data permitting). The exception is a beat that
+needs a read-modify-write on a bank that the previous beat's read-modify-write
+still holds, which is granted three cycles after that beat. Partial beats of a
+FIXED or narrow burst to one data word move at this rate, and so does a
+partial beat to the program TCM that follows a partial beat on the same line
+bank. Read data reaches the R channel three cycles after the beat's grant.
 
 The poison rule
 ~~~~~~~~~~~~~~~
@@ -707,7 +734,8 @@ correctable word that a DMA read or the scrubber found.
 
 A bundle replays at most twice in a row. A third correctable error on the same
 bundle, before it commits or traps, takes a precise trap with cause ECC and
-writes TREC with UE clear. From the detection of a replay until the replayed
+writes TREC with UE clear. The word of that third error is not repaired, and
+its next read replays. From the detection of a replay until the replayed
 bundle commits or traps, halt requests and interrupts wait. Without new upsets
 a replayed bundle reaches commit nine cycles after the detection, or ten when
 a read-modify-write granted in the cycle before the detection still holds a
@@ -717,8 +745,10 @@ run.
 
 Store-buffer entries are not replayed. A correctable error in an entry's
 data, address or masks is corrected as the entry drains and logged (array
-STBUF, source DRAIN, ELOG_ADDR the entry index). An uncorrectable one follows
-the poison rule.
+STBUF, source DRAIN, ELOG_ADDR the entry index). An uncorrectable data word
+follows the poison rule. An entry whose address and mask word is
+uncorrectable is dropped without a write. Its event names the entry (STBUF,
+DRAIN, UE) and sets ERRIRQ.
 
 Scrubber
 --------

@@ -100,7 +100,7 @@ illegal-bundle exception (cause ILLEGAL) at commit and changes no state.
    read-only control register.
 #. A VRD shift is above 39.
 #. A LOOP or LOOPI has a body length of zero.
-#. A load in post-modify mode has ``rt`` equal to ``rb``.
+#. A scalar load in post-modify mode has ``rt`` equal to ``rb``.
 #. A VLD or VST has ``rt[4]`` set.
 
 Operand fields that an instruction does not use and that are not listed in
@@ -373,11 +373,12 @@ commits, the successor is chosen as follows:
 
 Two loops may end on the same bundle. The inner level then runs out first,
 and only its last pass lets the outer level loop back. A bundle that starts
-before LEk and ends after it never triggers level k. The minimum body is one
-bundle. An MTC bundle that is also a loop-end bundle takes its successor and
-count update from the values before the MTC, and the value written by MTC
-replaces the count update. HALT in a loop-end bundle halts at the successor
-given by these rules.
+before LEk and ends after it never triggers level k. Fetch has then already
+turned back at the loop end and restarts from the end of the bundle, at the
+cost given in the event table. The minimum body is one bundle. An MTC bundle
+that is also a loop-end bundle takes its successor and count update from the
+values before the MTC, and the value written by MTC replaces the count update.
+HALT in a loop-end bundle halts at the successor given by these rules.
 
 Load-store slot
 ---------------
@@ -460,9 +461,9 @@ any even address.
 
 In post-modify mode the pointer is updated by address generator ``agu`` (0
 or 1) with its control registers AMk, ABk and ALk. The updated pointer is
-written for loads and stores alike. A post-modify load with ``rt`` equal to
-``rb`` is illegal. A store in post-modify mode stores ``rt`` as read before the
-bundle. A bundle that traps writes nothing, the pointer included.
+written for loads and stores alike. A scalar load in post-modify mode with
+``rt`` equal to ``rb`` is illegal. A store in post-modify mode stores ``rt``
+as read before the bundle. A bundle that traps writes nothing, the pointer included.
 
 .. list-table::
    :header-rows: 1
@@ -856,10 +857,10 @@ A trap or interrupt raised after trap entry and before the first bundle of the
 handler has committed (STATUS bit IN_TRAP_ENTRY on APB) halts the core with
 the fatal status and the error interrupt. Only reset leaves this state.
 
-The committed PC and the control registers are held as SECDED code words. A
-correctable error in them is corrected in place and logged. An uncorrectable
-one leaves no precise state to return to, so it halts the core with the fatal
-status as well.
+The committed PC and the control registers are held as SECDED code words.
+They are checked in every cycle, also while halted. A correctable error in
+them is corrected in place and logged. An uncorrectable one leaves no precise
+state to return to, so it halts the core with the fatal status as well.
 
 A halt request (APB CTRL.HALT, or ``halt_i`` high) stops the core between
 bundles, with the committed PC at the bundle that did not commit. While a
@@ -965,14 +966,18 @@ program.
    * - Loop-back
      - 0
    * - MTC, RFT, HALT, trap entry, interrupt, refetch
-     - 7 (restart from commit)
+     - 8 (restart from commit)
    * - MFC of LS0 to LC1 within three cycles of a loop-register update
-     - 7 (refetch)
+     - 8 (refetch)
+   * - A bundle that starts before LEk and ends after it
+     - at most 4
 
 A taken transfer whose own operands are ready starts fetching its target
 even while its bundle waits in R, for a memory conflict of the bundle before
 it or for an operand of another slot, so the wait and the two cycles
 overlap. After a wait of h cycles the transfer costs max(0, 2 - h) cycles.
+A restart from commit acts one cycle after the decision, so the bundle after
+an MTC issues nine cycles after the MTC.
 
 SECDED code
 -----------

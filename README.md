@@ -166,7 +166,7 @@ with it. Targets are the specification's.
 | Longest DMA beat wait under continuous unaligned vector traffic | at most 16 cycles | 13 cycles at the AXI handshakes (`dma_wait`), 4 cycles at the data TCM port and 2 at the program TCM port (`ptdma_throughput`), 10 at the program TCM port in a replay storm (`ptdma_replay_storm`) | `make test` |
 | DMA throughput under the same traffic | at least 128 MB/s | 260.2 MB/s (`dma_wait`), per TCM and direction 260.2 to 361.1 MB/s (`ptdma_throughput`) | `make test` |
 | Taken-branch penalty at every target offset | 2 cycles | 2 cycles (`scalar_branch_penalty`) | `make test` |
-| Added cost of one correctable error | at most 12 cycles | 9 cycles on every kind of read, 10 under partial DMA writes to the program TCM (`replay_*`) | `make test` |
+| Added cost of one correctable error | at most 12 cycles | 14 cycles at worst, a data TCM error under a scrubber read-modify-write and partial DMA writes to its bank (`dr2_dtcm_repair_dma`, a listed known failure). Without such traffic 9 cycles on every kind of read, 10 under partial DMA writes to the program TCM (`replay_*`) | `make test` |
 | Upset campaign, 10,000 single-bit upsets | 99.5 % corrected and logged, the rest trapped | Upsets while the core runs, seeds 1 to 10,000, in proportion to the bits of each array: all 277 upsets that the program read ended corrected, logged and identical to the model (100 %), and the closing scrubber pass or DMA read corrected and logged 9,545 more. 178 were overwritten before any read. None trapped, silent, hung or with a log that differs. Run on the RTL before the last reset fixes and before the control redesign, without the voted hold and squash copies, request flops and valid bits as classes (`doc/test_plan.rst`) | `make campaign RUNS=10000` |
 | Lint, Verilator `-Wall` and slang | clean | clean | `make lint` |
 | Latches, loops, undriven or multiply driven nets | none | none | `make elab` |
