@@ -69,7 +69,10 @@ module ldsp_align (
   // BUNDLE LENGTH
   wire [3:0] stop = {fe_syl_d[127], fe_syl_d[95], fe_syl_d[63], fe_syl_d[31]};
   wire [3:0] head_stop = {word1[63], word1[31], word0[63], word0[31]};
-  wire spill = !(|(head_stop & (4'b1111 << offset)));
+
+  // A bundle from offset 0 ends in its own line even without a stop bit,
+  // because it is cut at four syllables.
+  wire spill = (offset != 2'd0) && !(|(head_stop & (4'b1111 << offset)));
   reg [2:0] length;
 
   always @(*) begin

@@ -8,8 +8,8 @@ module ldsp_fetch_tb;
   localparam int OpWord = 32'hb80;  // words from here to ProgramTop hold no program and see no DMA
 
   // CLOCK AND RESET
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
   longint cycle = 0;
 
   always #5 clk = !clk;
@@ -98,59 +98,59 @@ module ldsp_fetch_tb;
   logic [7:0] pt_scr_syn;
 
   ldsp_fetch u_fetch (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .fe_v_d        (fe_v_d),
-      .fe_pc_d       (fe_pc_d),
-      .fe_syl_d      (fe_syl_d),
-      .fe_len_d      (fe_len_d),
-      .fe_nostop_d   (fe_nostop_d),
-      .fe_cw_d       (fe_cw_d),
-      .fe_cw_addr_d  (fe_cw_addr_d),
-      .fe_cw_n_d     (fe_cw_n_d),
-      .fe_next_pc_d  (fe_next_pc_d),
-      .fe_lpback_d   (fe_lpback_d),
-      .fe_lpend_d    (fe_lpend_d),
-      .dec_take_d    (dec_take_d),
-      .sc_redirect_r (sc_redirect_r),
-      .sc_target_r   (sc_target_r),
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .fe_v_d         (fe_v_d),
+      .fe_pc_d        (fe_pc_d),
+      .fe_syl_d       (fe_syl_d),
+      .fe_len_d       (fe_len_d),
+      .fe_nostop_d    (fe_nostop_d),
+      .fe_cw_d        (fe_cw_d),
+      .fe_cw_addr_d   (fe_cw_addr_d),
+      .fe_cw_n_d      (fe_cw_n_d),
+      .fe_next_pc_d   (fe_next_pc_d),
+      .fe_lpback_d    (fe_lpback_d),
+      .fe_lpend_d     (fe_lpend_d),
+      .dec_take_d     (dec_take_d),
+      .sc_redirect_r  (sc_redirect_r),
+      .sc_target_r    (sc_target_r),
       .sc_target_row_r(sc_target_row_r),
-      .sc_taken_r    (sc_taken_r),
-      .sc_loop_r     (sc_loop_r),
-      .sc_loop_set_r (sc_loop_set_r),
-      .sc_loop_lvl_r (sc_loop_lvl_r),
-      .sc_loop_ls_r  (sc_loop_ls_r),
-      .sc_loop_le_r  (sc_loop_le_r),
-      .sc_loop_cnt_r (sc_loop_cnt_r),
-      .iss_issue_r   (iss_issue_r),
-      .dec_lpend_r   (dec_lpend_r),
-      .dec_v_r       (dec_v_r),
-      .dec_sb_v_r    (dec_sb_v_r),
+      .sc_taken_r     (sc_taken_r),
+      .sc_loop_r      (sc_loop_r),
+      .sc_loop_set_r  (sc_loop_set_r),
+      .sc_loop_lvl_r  (sc_loop_lvl_r),
+      .sc_loop_ls_r   (sc_loop_ls_r),
+      .sc_loop_le_r   (sc_loop_le_r),
+      .sc_loop_cnt_r  (sc_loop_cnt_r),
+      .iss_issue_r    (iss_issue_r),
+      .dec_lpend_r    (dec_lpend_r),
+      .dec_v_r        (dec_v_r),
+      .dec_sb_v_r     (dec_sb_v_r),
       .dec_sb_opcode_r(dec_sb_opcode_r),
-      .cm_squash     (cm_squash),
-      .cm_restart_pc (cm_restart_pc),
-      .cm_ls0        (cm_ls0),
-      .cm_le0        (cm_le0),
-      .cm_lc0        (cm_lc0),
-      .cm_ls1        (cm_ls1),
-      .cm_le1        (cm_le1),
-      .cm_lc1        (cm_lc1),
-      .cm_fetch_en   (cm_fetch_en),
-      .cm_replay     (cm_replay),
-      .cm_rep_array  (cm_rep_array),
-      .cm_rep_addr   (cm_rep_addr),
-      .ij_fbuf_fire  (ij_fbuf_fire),
-      .ij_index      (ij_index),
-      .ij_mask       (ij_mask),
-      .fe_req_f1     (fe_req_f1),
-      .fe_redirect_f1(fe_redirect_f1),
-      .fe_replay_f1  (fe_replay_f1),
-      .fe_line_f1    (fe_line_f1),
-      .fe_row_f1     (fe_row_f1),
-      .fe_seq_odd_f1 (fe_seq_odd_f1),
-      .pt_gnt_f1     (pt_gnt_f1),
-      .pt_line0_f2   (pt_line0_f2),
-      .pt_line1_f2   (pt_line1_f2)
+      .cm_squash      (cm_squash),
+      .cm_restart_pc  (cm_restart_pc),
+      .cm_ls0         (cm_ls0),
+      .cm_le0         (cm_le0),
+      .cm_lc0         (cm_lc0),
+      .cm_ls1         (cm_ls1),
+      .cm_le1         (cm_le1),
+      .cm_lc1         (cm_lc1),
+      .cm_fetch_en    (cm_fetch_en),
+      .cm_replay      (cm_replay),
+      .cm_rep_array   (cm_rep_array),
+      .cm_rep_addr    (cm_rep_addr),
+      .ij_fbuf_fire   (ij_fbuf_fire),
+      .ij_index       (ij_index),
+      .ij_mask        (ij_mask),
+      .fe_req_f1      (fe_req_f1),
+      .fe_redirect_f1 (fe_redirect_f1),
+      .fe_replay_f1   (fe_replay_f1),
+      .fe_line_f1     (fe_line_f1),
+      .fe_row_f1      (fe_row_f1),
+      .fe_seq_odd_f1  (fe_seq_odd_f1),
+      .pt_gnt_f1      (pt_gnt_f1),
+      .pt_line0_f2    (pt_line0_f2),
+      .pt_line1_f2    (pt_line1_f2)
   );
 
   ldsp_ptcm u_ptcm (
@@ -235,7 +235,9 @@ module ldsp_fetch_tb;
 
   task automatic poke(input int word, input logic [63:0] data, input logic [7:0] check);
     int row = word >> 2;
-    case ({word[1], word[0]})
+    case ({
+      word[1], word[0]
+    })
       2'b00: begin
         u_ptcm.g_bank[0].u_word0.g_1024x64.u_macro.mem[row] = data;
         u_ptcm.g_bank[0].u_check.g_1024x16.u_macro.mem[row][7:0] = check;
@@ -259,7 +261,9 @@ module ldsp_fetch_tb;
     int row = word >> 2;
     logic [63:0] data;
     logic [15:0] check;
-    case ({word[1], word[0]})
+    case ({
+      word[1], word[0]
+    })
       2'b00: begin
         data  = u_ptcm.g_bank[0].u_word0.g_1024x64.u_macro.mem[row];
         check = u_ptcm.g_bank[0].u_check.g_1024x16.u_macro.mem[row];
@@ -284,7 +288,7 @@ module ldsp_fetch_tb;
   endfunction
 
   function automatic logic [63:0] word_data(input int word);
-    return {image[(2 * word + 1) % Syllables], image[(2 * word) % Syllables]};
+    return {image[(2*word+1)%Syllables], image[(2*word)%Syllables]};
   endfunction
 
   task automatic store_word(input int word);
@@ -316,7 +320,7 @@ module ldsp_fetch_tb;
 
   function automatic int bundle_length(input int pc);
     for (int index = 0; index < 4; index++) begin
-      if (image[((pc >> 2) + index) % Syllables][31]) return index + 1;
+      if (image[((pc>>2)+index)%Syllables][31]) return index + 1;
     end
     return 4;
   endfunction
@@ -356,7 +360,7 @@ module ldsp_fetch_tb;
     action_kind_e kind;
     logic [14:0]  target;
     logic         level;
-    logic [12:0]  body;  // loop body length in syllables
+    logic [12:0]  body;    // loop body length in syllables
     logic [31:0]  count;
   } action_t;
 
@@ -497,36 +501,45 @@ module ldsp_fetch_tb;
     if (r_pc != 15'(model_pc)) begin
       fail($sformatf("issued pc %h, model expects %h", r_pc, model_pc));
       model_pc = r_pc;
-      length = bundle_length(model_pc);
+      length   = bundle_length(model_pc);
     end
     if (r_len != 3'(length)) fail($sformatf("pc %h length %0d, expected %0d", r_pc, r_len, length));
     for (int index = 0; index < length; index++) begin
-      if (r_syl[32*index+:32] != image[((model_pc >> 2) + index) % Syllables]) begin
+      if (r_syl[32*index+:32] != image[((model_pc>>2)+index)%Syllables]) begin
         fail($sformatf("pc %h syllable %0d differs", r_pc, index));
       end
     end
-    if (r_cw_n != 2'(words)) fail($sformatf("pc %h covers %0d words, expected %0d", r_pc, r_cw_n, words));
+    if (r_cw_n != 2'(words))
+      fail($sformatf("pc %h covers %0d words, expected %0d", r_pc, r_cw_n, words));
     for (int index = 0; index < words; index++) begin
       int word = (first_word + index) % Words;
       logic [63:0] data = word_data(word);
-      if (r_cw_addr[12*index+:12] != 12'(word)) fail($sformatf("pc %h word address %0d", r_pc, index));
-      if (r_cw[72*index+:72] != {encode(data), data}) fail($sformatf("pc %h code word %0d", r_pc, index));
+      if (r_cw_addr[12*index+:12] != 12'(word))
+        fail($sformatf("pc %h word address %0d", r_pc, index));
+      if (r_cw[72*index+:72] != {encode(data), data})
+        fail($sformatf("pc %h code word %0d", r_pc, index));
     end
 
     model_sequential(model_pc, length, next, at_end, back);
-    if (r_lpend != at_end) fail($sformatf("pc %h loop end marks %b, expected %b", r_pc, r_lpend, at_end));
-    if (r_lpback != back) fail($sformatf("pc %h loop-back marks %b, expected %b", r_pc, r_lpback, back));
+    if (r_lpend != at_end)
+      fail($sformatf("pc %h loop end marks %b, expected %b", r_pc, r_lpend, at_end));
+    if (r_lpback != back)
+      fail($sformatf("pc %h loop-back marks %b, expected %b", r_pc, r_lpback, back));
     if (r_next != 15'(next)) fail($sformatf("pc %h successor %h, expected %h", r_pc, r_next, next));
 
     // TIMING
     if (replay_timing) begin
       if (cycle - replay_cycle != replay_gap) begin
-        fail($sformatf("replayed bundle %h issued %0d cycles after the replay, expected %0d", r_pc,
-                       cycle - replay_cycle, replay_gap));
+        fail($sformatf(
+             "replayed bundle %h issued %0d cycles after the replay, expected %0d",
+             r_pc,
+             cycle - replay_cycle,
+             replay_gap
+             ));
       end
       replay_timing = 1'b0;
       replays_timed++;
-      replay_follow = 12;
+      replay_follow  = 12;
       replay_bubbles = 0;
     end else if (replay_follow > 0) begin
       // Bundles after a replayed one may issue late while the repair and
@@ -539,7 +552,8 @@ module ldsp_fetch_tb;
         longint cost = 8 + (replay_gap - 4) + replay_bubbles;
         if (cost > replay_cost_max) replay_cost_max = cost;
         replays_costed++;
-        if (cost > 12) fail($sformatf("replay of pc %h adds %0d cycles to the run", fault_pc, cost));
+        if (cost > 12)
+          fail($sformatf("replay of pc %h adds %0d cycles to the run", fault_pc, cost));
       end
     end else if (timed && !first_after_squash) begin
       // The bundle reaches R one cycle after the previous issue, or three
@@ -557,8 +571,12 @@ module ldsp_fetch_tb;
       if (held && !last_redirect && cycle > want) begin
         late_after_hold++;
       end else if (cycle != want) begin
-        fail($sformatf("pc %h issued %0d cycles after the previous bundle, expected %0d", r_pc,
-                       cycle - last_issue, want - last_issue));
+        fail($sformatf(
+             "pc %h issued %0d cycles after the previous bundle, expected %0d",
+             r_pc,
+             cycle - last_issue,
+             want - last_issue
+             ));
       end
       timed_bundles++;
       if (last_redirect) redirects_timed++;
@@ -728,8 +746,12 @@ module ldsp_fetch_tb;
           if (!beat.write) begin
             dma_reads++;
             if (beat.expect_error < 2 && pt_dma_rdata != beat.expect_data) begin
-              fail($sformatf("DMA read of word %0d returned %h, expected %h", beat.word,
-                             pt_dma_rdata, beat.expect_data));
+              fail($sformatf(
+                   "DMA read of word %0d returned %h, expected %h",
+                   beat.word,
+                   pt_dma_rdata,
+                   beat.expect_data
+                   ));
             end
           end else begin
             dma_writes++;
@@ -738,17 +760,24 @@ module ldsp_fetch_tb;
           // read finds it clean either answer is right.
           if (beat.expect_error == 4) begin
             if (pt_dma_ue) fail($sformatf("DMA word %0d ue after a correctable read", beat.word));
-            if (!beat.write && !pt_dma_ce && flipped.exists(beat.word) && flipped[beat.word] == 4) begin
+            if (!beat.write && !pt_dma_ce && flipped.exists(
+                    beat.word
+                ) && flipped[beat.word] == 4) begin
               flipped.delete(beat.word);
             end
           end else begin
-            if (pt_dma_ce != (beat.expect_error == 1)) fail($sformatf("DMA word %0d ce %b", beat.word, pt_dma_ce));
-            if (pt_dma_ue != (beat.expect_error >= 2 && beat.expect_error != 4)) fail($sformatf("DMA word %0d ue %b", beat.word, pt_dma_ue));
-            if (!beat.write && beat.expect_error == 1 && flipped.exists(beat.word) && flipped[beat.word] == 1) begin
+            if (pt_dma_ce != (beat.expect_error == 1))
+              fail($sformatf("DMA word %0d ce %b", beat.word, pt_dma_ce));
+            if (pt_dma_ue != (beat.expect_error >= 2 && beat.expect_error != 4))
+              fail($sformatf("DMA word %0d ue %b", beat.word, pt_dma_ue));
+            if (!beat.write && beat.expect_error == 1 && flipped.exists(
+                    beat.word
+                ) && flipped[beat.word] == 1) begin
               flipped[beat.word] = 4;
             end
           end
-          if (pt_poison_ev != (beat.partial && beat.expect_error >= 2 && beat.expect_error != 4)) fail($sformatf("DMA word %0d poison event %b", beat.word, pt_poison_ev));
+          if (pt_poison_ev != (beat.partial && beat.expect_error >= 2 && beat.expect_error != 4))
+            fail($sformatf("DMA word %0d poison event %b", beat.word, pt_poison_ev));
           if (pt_poison_ev) begin
             dma_poisons++;
             if (pt_poison_addr != 15'(beat.word * 8)) fail("poison address");
@@ -854,8 +883,8 @@ module ldsp_fetch_tb;
   endtask
 
   // A zero total means no draw covered the wanted number of lines.
-  task automatic draw_body(input int bundles, input int offset, input int lines, output int lengths[4],
-                           output int total);
+  task automatic draw_body(input int bundles, input int offset, input int lines,
+                           output int lengths[4], output int total);
     for (int attempt = 0; attempt < 400; attempt++) begin
       total = 0;
       for (int index = 0; index < bundles; index++) begin
@@ -937,7 +966,7 @@ module ldsp_fetch_tb;
     ok = (total != 0);
     if (!ok) return;
     base = next_region();
-    pc = base;
+    pc   = base;
     emit_random(pc, 3);
     // pad to the body offset
     while ((((pc >> 2) + setup_length) & 3) != offset) emit(pc, 1);
@@ -962,8 +991,8 @@ module ldsp_fetch_tb;
             bit ok;
             act_every.delete();
             act_visit.delete();
-            build_loop((bundles + offset + count) % 2, bundles, offset, lines, count, base, setup_pc,
-                       loop_start, loop_end, ok);
+            build_loop((bundles + offset + count) % 2, bundles, offset, lines, count, base,
+                       setup_pc, loop_start, loop_end, ok);
             if (!ok) continue;
             shapes++;
             loop_redirects = (shapes % 3 != 0);
@@ -1033,21 +1062,22 @@ module ldsp_fetch_tb;
             act_visit.delete();
             build_loop(0, bundles, $urandom_range(0, 3), lines, 3, base, setup_pc, loop_start,
                        loop_end, ok);
-            if (!ok) build_loop(0, bundles, 0, (bundles + 3) / 4 + 1, 3, base, setup_pc, loop_start,
-                                loop_end, ok);
+            if (!ok)
+              build_loop(0, bundles, 0, (bundles + 3) / 4 + 1, 3, base, setup_pc, loop_start,
+                         loop_end, ok);
             if (!ok) continue;
             at = loop_start;
             for (int index = 0; index < position; index++) at += 4 * bundle_length(at);
             case (kind)
-              0: act_visit[longint'(at) * 4096 + iteration] = branch_to(loop_end + 16);
-              1: act_visit[longint'(at) * 4096 + iteration] = branch_to(loop_start);
+              0: act_visit[longint'(at)*4096+iteration] = branch_to(loop_end + 16);
+              1: act_visit[longint'(at)*4096+iteration] = branch_to(loop_start);
               2: begin
                 int finish = at + 4 * bundle_length(at);
                 // A setup in the last bundle has an empty body, so it skips instead.
-                act_visit[longint'(at) * 4096 + iteration] =
+                act_visit[longint'(at)*4096+iteration] =
                     loop_of(1, (loop_end - finish) >> 2, finish == loop_end ? 0 : 2);
               end
-              default: act_visit[longint'(at) * 4096 + iteration] = branch_to(loop_end);
+              default: act_visit[longint'(at)*4096+iteration] = branch_to(loop_end);
             endcase
             start_at(base);
             run_bundles(3 + 1 + 3 * bundles + 12);
@@ -1143,6 +1173,47 @@ module ldsp_fetch_tb;
     timed = 1'b1;
   endtask
 
+  // BUNDLES WITHOUT A STOP BIT
+  // A four-syllable bundle without a stop bit ends the loop body from every
+  // line offset, alone or behind a one-syllable bundle, at both levels.
+  task automatic emit_nostop(inout int pc);
+    for (int index = 0; index < 4; index++) begin
+      int at = ((pc >> 2) + index) % Syllables;
+      image[at] = {1'b0, 31'($urandom)};
+      dirty[at>>1] = 1'b1;
+    end
+    pc = (pc + 16) & PcMask;
+  endtask
+
+  task automatic test_nostop();
+    int counts[3] = '{1, 2, 5};
+    for (int offset = 0; offset < 4; offset++) begin
+      for (int lead = 0; lead < 2; lead++) begin
+        for (int level = 0; level < 2; level++) begin
+          foreach (counts[index]) begin
+            int base = next_region();
+            int pc = base;
+            int setup_pc, loop_start, loop_end;
+            act_every.delete();
+            act_visit.delete();
+            emit_random(pc, 3);
+            while ((((pc >> 2) + 1 + lead) & 3) != offset) emit(pc, 1);
+            setup_pc = pc;
+            emit(pc, 1);
+            loop_start = pc;
+            if (lead != 0) emit(pc, 1);
+            emit_nostop(pc);
+            loop_end = pc;
+            emit_random(pc, 10);
+            act_every[setup_pc] = loop_of(level, (loop_end - loop_start) >> 2, counts[index]);
+            start_at(base);
+            run_bundles(4 + (1 + lead) * counts[index] + 8);
+          end
+        end
+      end
+    end
+  endtask
+
   // BACKGROUND SCRUB AND REPAIR
   // Scrub reads and repairs of clean words that no program or DMA beat uses,
   // so that they only compete for the banks.
@@ -1176,12 +1247,13 @@ module ldsp_fetch_tb;
                  $urandom_range(0, 3), base, setup_pc, loop_start, loop_end, ok);
       if (!ok) continue;
       if ($urandom_range(0, 1)) begin
-        act_visit[longint'(loop_start) * 4096 + 2] = branch_to(loop_end + 4 * $urandom_range(0, 6));
+        act_visit[longint'(loop_start)*4096+2] = branch_to(loop_end + 4 * $urandom_range(0, 6));
       end
       if (trial % 10 == 0) begin
         for (int index = 0; index < 4; index++) begin
           int word = ScratchWord + $urandom_range(0, Words - ScratchWord - 1);
-          if (!flipped.exists(word) && !axi_pt_req && dma_queue.size() == 0) plant_flip(word, 1 + index % 2);
+          if (!flipped.exists(word) && !axi_pt_req && dma_queue.size() == 0)
+            plant_flip(word, 1 + index % 2);
         end
       end
       stall_burst = trial % 2;
@@ -1224,7 +1296,7 @@ module ldsp_fetch_tb;
       int word = int'(r_cw_addr[12*index+:12]);
       logic [71:0] diff = r_cw[72*index+:72] ^ clean_code(word);
       if (diff != 0) begin
-        fault_pc = r_pc;
+        fault_pc   = r_pc;
         fault_word = word;
         fault_diff = diff;
         return 1'b1;
@@ -1242,7 +1314,9 @@ module ldsp_fetch_tb;
         fault_pending = 1'b0;
         hold = 1'b1;
         replays++;
-        if ($countones(fault_diff) != 1) fail($sformatf("pc %h word %0d differs in %0d bits", fault_pc, fault_word, $countones(fault_diff)));
+        if ($countones(fault_diff) != 1)
+          fail($sformatf(
+               "pc %h word %0d differs in %0d bits", fault_pc, fault_word, $countones(fault_diff)));
         // The stored word tells which array the error sat in.
         array = (peek(fault_word) == clean_code(fault_word)) ? ArrayFbuf : ArrayPtcm;
         replay_gap = 4;
@@ -1252,15 +1326,16 @@ module ldsp_fetch_tb;
           while (dma_gnt_cycle < 0) @(negedge clk);
           replay_gap = 5;
         end
-        if (dma_at_replay) dma_beat(ScratchWord + 4 * $urandom_range(0, 20) + $urandom_range(0, 3), 1'b1,
-                                    8'h3c, {$urandom, $urandom});
+        if (dma_at_replay)
+          dma_beat(ScratchWord + 4 * $urandom_range(0, 20) + $urandom_range(0, 3), 1'b1, 8'h3c, {
+                   $urandom, $urandom});
         if (repair_early && array == ArrayPtcm) begin
-          rp_pt_req = 1'b1;
+          rp_pt_req  = 1'b1;
           rp_pt_addr = 12'(fault_word);
         end
         squash_now(fault_pc, -1, fault_word, array);
         if (array == ArrayPtcm) begin
-          rp_pt_req = 1'b1;
+          rp_pt_req  = 1'b1;
           rp_pt_addr = 12'(fault_word);
         end
         replay_timing = 1'b1;
@@ -1288,25 +1363,33 @@ module ldsp_fetch_tb;
     if (rst_n) begin
       if (pt_dma_gnt) dma_gnt_cycle = cycle;
       if ((cm_replay || replay_open) && (pt_dma_gnt || pt_scr_gnt || pt_ij_gnt || pt_rp_gnt)) begin
-        fail($sformatf("grant to DMA %b, scrub %b, injection %b or repair %b inside the replay window",
-                       pt_dma_gnt, pt_scr_gnt, pt_ij_gnt, pt_rp_gnt));
+        fail($sformatf(
+             "grant to DMA %b, scrub %b, injection %b or repair %b inside the replay window",
+             pt_dma_gnt,
+             pt_scr_gnt,
+             pt_ij_gnt,
+             pt_rp_gnt
+             ));
       end
       if (cm_replay) begin
         replay_cycle = cycle;
-        replay_open = 1'b1;
+        replay_open  = 1'b1;
       end else if (replay_open && fe_req_f1 && fe_redirect_f1 && pt_gnt_f1) begin
         replay_open = 1'b0;
         replay_fetch_cycle = cycle;
         if (cycle - replay_cycle != longint'(replay_gap - 3)) begin
-          fail($sformatf("replay fetch granted %0d cycles after the replay, expected %0d",
-                         cycle - replay_cycle, replay_gap - 3));
+          fail($sformatf(
+               "replay fetch granted %0d cycles after the replay, expected %0d",
+               cycle - replay_cycle,
+               replay_gap - 3
+               ));
         end
         if (fe_line_f1 != 11'(cm_restart_pc >> 4)) fail("replay fetch of another line");
       end
       if (pt_rp_gnt && rp_pt_req) begin
         repair_granted = 1'b1;
         repairs++;
-        repair_check_word = int'(rp_pt_addr);
+        repair_check_word  = int'(rp_pt_addr);
         repair_check_cycle = cycle + 3;
       end
       if (repair_check_word >= 0 && cycle == repair_check_cycle) begin
@@ -1359,8 +1442,10 @@ module ldsp_fetch_tb;
       dr17_bank = dr17 ? (cross_pc >> 4) & 1 : -1;
       start_at(base);
       run_bundles(18);
-      if (replays - replays_before != 1) fail($sformatf("trial %0d replayed %0d times", trial, replays - replays_before));
-      if (peek(word) != clean_code(word)) fail($sformatf("word %0d still differs after the run", word));
+      if (replays - replays_before != 1)
+        fail($sformatf("trial %0d replayed %0d times", trial, replays - replays_before));
+      if (peek(word) != clean_code(word))
+        fail($sformatf("word %0d still differs after the run", word));
     end
     dr17_bank = -1;
     dma_at_replay = 1'b0;
@@ -1382,8 +1467,8 @@ module ldsp_fetch_tb;
       bit ok;
       act_every.delete();
       act_visit.delete();
-      build_loop(trial % 2, 1 + (trial / 3) % 3, $urandom_range(0, 3), 1 + (trial / 9) % 3, count, base,
-                 setup_pc, loop_start, loop_end, ok);
+      build_loop(trial % 2, 1 + (trial / 3) % 3, $urandom_range(0, 3), 1 + (trial / 9) % 3, count,
+                 base, setup_pc, loop_start, loop_end, ok);
       if (!ok) continue;
       flush_image();
       last = loop_start;
@@ -1392,7 +1477,8 @@ module ldsp_fetch_tb;
       flip_code(word, one_bit($urandom_range(0, 71)));
       start_at(base);
       run_bundles(4 + 4 * count + 8);
-      if (replays - replays_before != 1) fail($sformatf("loop trial %0d replayed %0d times", trial, replays - replays_before));
+      if (replays - replays_before != 1)
+        fail($sformatf("loop trial %0d replayed %0d times", trial, replays - replays_before));
     end
     replay_mode = 1'b0;
     repeat (20) @(negedge clk);
@@ -1422,10 +1508,12 @@ module ldsp_fetch_tb;
       ij_fbuf_fire = 1'b0;
       hold = 1'b0;
       run_bundles(16);
-      if (replays - replays_before > 1) fail($sformatf("injection %0d replayed %0d times", index, replays - replays_before));
+      if (replays - replays_before > 1)
+        fail($sformatf("injection %0d replayed %0d times", index, replays - replays_before));
       if (replays != replays_before) begin
         seen++;
-        if (fault_diff != mask) fail($sformatf("injection %0d flipped %h, not %h", index, fault_diff, mask));
+        if (fault_diff != mask)
+          fail($sformatf("injection %0d flipped %h, not %h", index, fault_diff, mask));
       end
     end
     // The bundle in R is taken out of the buffer already, so a flip in its
@@ -1443,7 +1531,7 @@ module ldsp_fetch_tb;
 
   task automatic repair_word(input int word);
     rp_pt_addr = 12'(word);
-    rp_pt_req = 1'b1;
+    rp_pt_req  = 1'b1;
     while (rp_pt_req) @(negedge clk);
     wait_cycles(3);
   endtask
@@ -1452,7 +1540,7 @@ module ldsp_fetch_tb;
     longint start = cycle;
     ij_pt_addr = 12'(word);
     ij_pt_mask = mask;
-    ij_pt_req = 1'b1;
+    ij_pt_req  = 1'b1;
     @(posedge clk);
     while (!pt_ij_gnt) @(posedge clk);
     @(negedge clk);
@@ -1471,8 +1559,8 @@ module ldsp_fetch_tb;
     if (rst_n) begin
       if (pt_scr_rsp) begin
         scrub_seen = 1'b1;
-        scrub_ce = pt_scr_ce;
-        scrub_ue = pt_scr_ue;
+        scrub_ce   = pt_scr_ce;
+        scrub_ue   = pt_scr_ue;
         if (!scrub_granted[1]) fail("scrub response not two cycles after a grant");
       end
       scrub_granted = {scrub_granted[0], pt_scr_gnt};
@@ -1481,9 +1569,9 @@ module ldsp_fetch_tb;
   end
 
   task automatic scrub_request(input int word);
-    scrub_seen = 1'b0;
+    scrub_seen  = 1'b0;
     scr_pt_addr = 12'(word);
-    scr_pt_req = 1'b1;
+    scr_pt_req  = 1'b1;
     @(posedge clk);
     while (!pt_scr_gnt) @(posedge clk);
     @(negedge clk);
@@ -1522,17 +1610,18 @@ module ldsp_fetch_tb;
       flip_code(word, one_bit(40));
       if (order == 0) begin
         rp_pt_addr = 12'(word);
-        rp_pt_req = 1'b1;
+        rp_pt_req  = 1'b1;
         dma_beat(word, 1'b1, 8'hff, data);
       end else begin
         dma_beat(word, 1'b1, 8'hff, data);
         @(negedge clk);
         rp_pt_addr = 12'(word);
-        rp_pt_req = 1'b1;
+        rp_pt_req  = 1'b1;
       end
       while (rp_pt_req || axi_pt_req) @(negedge clk);
       wait_cycles(4);
-      if (peek(word) != {encode(data), data}) fail($sformatf("repair and DMA write order %0d lost the DMA data", order));
+      if (peek(word) != {encode(data), data})
+        fail($sformatf("repair and DMA write order %0d lost the DMA data", order));
       poke(word, word_data(word), encode(word_data(word)));
       scratch[word] = word_data(word);
     end
@@ -1551,12 +1640,15 @@ module ldsp_fetch_tb;
       logic [71:0] mask = (bits == 1) ? one_bit(9) : (one_bit(2) | one_bit(64));
       word = OpWord + 12 + bits;
       inject_word(word, mask);
-      if (peek(word) != (clean_code(word) ^ mask)) fail($sformatf("%0d-bit injection stored %h", bits, peek(word)));
+      if (peek(word) != (clean_code(word) ^ mask))
+        fail($sformatf("%0d-bit injection stored %h", bits, peek(word)));
       flipped[word] = bits;
       dma_beat(word, 1'b0, 8'h00, 64'd0);
       wait_cycles(10);
-      if (bits == 1 && peek(word) != clean_code(word)) fail("injected correctable word not rewritten after the DMA read");
-      if (bits == 2 && peek(word) != (clean_code(word) ^ mask)) fail("injected uncorrectable word changed");
+      if (bits == 1 && peek(word) != clean_code(word))
+        fail("injected correctable word not rewritten after the DMA read");
+      if (bits == 2 && peek(word) != (clean_code(word) ^ mask))
+        fail("injected uncorrectable word changed");
       flipped.delete(word);
       poke(word, word_data(word), encode(word_data(word)));
     end
@@ -1586,7 +1678,8 @@ module ldsp_fetch_tb;
     flip_code(word, one_bit(1) | one_bit(2));
     stored = peek(word);
     scrub_word(word);
-    if (scrub_ce || !scrub_ue) fail("scrub read of an uncorrectable word not flagged uncorrectable");
+    if (scrub_ce || !scrub_ue)
+      fail("scrub read of an uncorrectable word not flagged uncorrectable");
     wait_cycles(4);
     if (peek(word) != stored) fail("scrubber changed an uncorrectable word");
     poke(word, word_data(word), encode(word_data(word)));
@@ -1601,11 +1694,11 @@ module ldsp_fetch_tb;
         background_scrubs++;
       end else if (!scr_pt_req && $urandom_range(0, 99) < 10) begin
         scr_pt_addr = 12'(OpWord + 32 + $urandom_range(0, 63));
-        scr_pt_req = 1'b1;
+        scr_pt_req  = 1'b1;
       end
       if (!rp_pt_req && $urandom_range(0, 99) < 3) begin
         rp_pt_addr = 12'(OpWord + 32 + $urandom_range(0, 63));
-        rp_pt_req = 1'b1;
+        rp_pt_req  = 1'b1;
         background_repairs++;
       end
     end
@@ -1652,9 +1745,11 @@ module ldsp_fetch_tb;
       while (axi_pt_req) @(negedge clk);
       wait_cycles(4);
     end
-    $display("partial DMA stream: redirect refused for at most %0d cycles, DMA beat waited at most %0d",
-             redirect_refused_max, dma_waiting_max);
-    if (redirect_refused_max > 3) fail($sformatf("redirect refused for %0d cycles", redirect_refused_max));
+    $display(
+        "partial DMA stream: redirect refused for at most %0d cycles, DMA beat waited at most %0d",
+        redirect_refused_max, dma_waiting_max);
+    if (redirect_refused_max > 3)
+      fail($sformatf("redirect refused for %0d cycles", redirect_refused_max));
     if (redirect_refused_max == 0) fail("the DMA stream never held off a redirect");
     if (dma_waiting_max >= 16) fail($sformatf("DMA beat waited %0d cycles", dma_waiting_max));
     timed = 1'b1;
@@ -1715,17 +1810,20 @@ module ldsp_fetch_tb;
     test_nested();
     test_body_transfers();
     hold_percent = 0;
-    $display("transfers under E1 holds done: %0d redirects timed, %0d sent before issue, %0d late after a hold, errors %0d",
-             redirects_timed, early_redirects, late_after_hold, errors);
+    $display(
+        "transfers under E1 holds done: %0d redirects timed, %0d sent before issue, %0d late after a hold, errors %0d",
+        redirects_timed, early_redirects, late_after_hold, errors);
     test_squash_sweep();
     $display("squash sweep done: errors %0d", errors);
     test_wrap();
     $display("wrap at the top done: errors %0d", errors);
     test_straddle();
     $display("straddled loop ends done: %0d aligner restarts, errors %0d", restarts, errors);
+    test_nostop();
+    $display("bundles without a stop bit done: %0d aligner restarts, errors %0d", restarts, errors);
     test_replay(1'b0);
-    $display("replay of fetched words done: %0d replays, %0d timed, %0d repairs, errors %0d", replays,
-             replays_timed, repairs, errors);
+    $display("replay of fetched words done: %0d replays, %0d timed, %0d repairs, errors %0d",
+             replays, replays_timed, repairs, errors);
     $display("  cost of %0d replays: at most %0d cycles", replays_costed, replay_cost_max);
     test_replay(1'b1);
     $display("replay behind a held bank done: %0d replays, errors %0d", replays, errors);
@@ -1744,8 +1842,9 @@ module ldsp_fetch_tb;
 
     $display("%0d bundles issued, %0d timed, %0d redirects timed", issued, timed_bundles,
              redirects_timed);
-    $display("aligner restarts %0d, dropped lines %0d (%0d again), fetch reads refused %0d, redirects refused %0d, two-line loop reads %0d, squashes %0d",
-             restarts, drops, second_drops, fetch_denied, redirect_denied, pair_reads, squashes);
+    $display(
+        "aligner restarts %0d, dropped lines %0d (%0d again), fetch reads refused %0d, redirects refused %0d, two-line loop reads %0d, squashes %0d",
+        restarts, drops, second_drops, fetch_denied, redirect_denied, pair_reads, squashes);
     if (errors == 0 && issued > 0) $display("PASS");
     else $display("FAIL (%0d errors)", errors);
     $finish;
