@@ -30,6 +30,9 @@ module ldsp_fetch_sva (
     input logic [ 14:0] cm_restart_pc,
     input logic         armed_q,
     input logic         keep_named,
+    input logic         keep_owned_q,
+    input logic         keep_buffered_q,
+    input logic [ 11:0] keep_addr_q,
     input logic         ij_fbuf_fire
 );
 
@@ -42,8 +45,7 @@ module ldsp_fetch_sva (
     capture |-> ({1'b0, occupancy} + (line1_live ? 4'd2 : 4'd1) <= 4'd4));
 
   a_advance_held :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-    {1'b0, advance} <= occupancy);
+  assert property (@(posedge clk) disable iff (!rst_n || flush) {1'b0, advance} <= occupancy);
 
   a_capture_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) capture |-> inflight_q);
@@ -103,8 +105,15 @@ module ldsp_fetch_sva (
   a_held_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     fe_v_d && !dec_take_d && !flush && !ij_fbuf_fire |=>
-      fe_v_d && $stable(fe_pc_d) && $stable(bundle_syl) && $stable(fe_len_d)
-      && $stable(fe_next_pc_d));
+      fe_v_d && $stable(
+      fe_pc_d
+  ) && $stable(
+      bundle_syl
+  ) && $stable(
+      fe_len_d
+  ) && $stable(
+      fe_next_pc_d
+  ));
 
   // SQUASH FIRST
   // A squash wins over a redirect from R in the same cycle, so fetch and the
@@ -113,8 +122,9 @@ module ldsp_fetch_sva (
   assert property (@(posedge clk) disable iff (!rst_n) cm_squash |=> restart_q && !last_v_q);
 
   a_squash_pc :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cm_squash |=> fe_pc_d == $past(cm_restart_pc));
+  assert property (@(posedge clk) disable iff (!rst_n) cm_squash |=> fe_pc_d == $past(
+      cm_restart_pc
+  ));
 
   // REPLAY FETCH
   // The restart after a replay meets no R redirect, because the pipeline
@@ -130,41 +140,59 @@ module ldsp_fetch_sva (
 
   // Substitution is armed only by a replay that names the kept word.
   a_armed_by_replay :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(armed_q) |-> $past(cm_replay && keep_named));
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      armed_q
+  ) |-> $past(
+      cm_replay && keep_named
+  ));
+
+  // The word of the oldest bundle in flight stays until that bundle leaves.
+  a_owned_word_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    keep_owned_q && !cm_squash && !(keep_buffered_q && redirect_r) |=>
+      keep_owned_q && $stable(
+      keep_addr_q
+  ));
+
+  a_buffered_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) keep_buffered_q |-> keep_owned_q);
 
 endmodule
 
 bind ldsp_fetch ldsp_fetch_sva u_fetch_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .occupancy     (occupancy),
-    .inflight_q    (inflight_q),
-    .last_v_q      (last_v_q),
-    .restart_q     (restart_q),
-    .capture       (capture),
-    .line1_live    (line1_live),
-    .flush         (flush),
-    .advance       (advance),
-    .fe_req_f1     (fe_req_f1),
-    .fe_redirect_f1(fe_redirect_f1),
-    .fe_line_f1    (fe_line_f1),
-    .fe_row_f1     (fe_row_f1),
-    .redirect_r    (redirect_r),
-    .transfer_claim(transfer_claim),
-    .target_line   (sc_target_r[14:4]),
-    .fe_v_d        (fe_v_d),
-    .dec_take_d    (dec_take_d),
-    .fe_pc_d       (fe_pc_d),
-    .fe_syl_d      (fe_syl_d),
-    .fe_len_d      (fe_len_d),
-    .fe_next_pc_d  (fe_next_pc_d),
-    .fe_cw_n_d     (fe_cw_n_d),
-    .replay_q      (replay_q),
-    .fe_replay_f1  (fe_replay_f1),
-    .cm_replay     (cm_replay),
-    .cm_squash     (cm_squash),
-    .cm_restart_pc (cm_restart_pc),
-    .armed_q       (armed_q),
-    .keep_named    (keep_named),
-    .ij_fbuf_fire  (ij_fbuf_fire)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .occupancy      (occupancy),
+    .inflight_q     (inflight_q),
+    .last_v_q       (last_v_q),
+    .restart_q      (restart_q),
+    .capture        (capture),
+    .line1_live     (line1_live),
+    .flush          (flush),
+    .advance        (advance),
+    .fe_req_f1      (fe_req_f1),
+    .fe_redirect_f1 (fe_redirect_f1),
+    .fe_line_f1     (fe_line_f1),
+    .fe_row_f1      (fe_row_f1),
+    .redirect_r     (redirect_r),
+    .transfer_claim (transfer_claim),
+    .target_line    (sc_target_r[14:4]),
+    .fe_v_d         (fe_v_d),
+    .dec_take_d     (dec_take_d),
+    .fe_pc_d        (fe_pc_d),
+    .fe_syl_d       (fe_syl_d),
+    .fe_len_d       (fe_len_d),
+    .fe_next_pc_d   (fe_next_pc_d),
+    .fe_cw_n_d      (fe_cw_n_d),
+    .replay_q       (replay_q),
+    .fe_replay_f1   (fe_replay_f1),
+    .cm_replay      (cm_replay),
+    .cm_squash      (cm_squash),
+    .cm_restart_pc  (cm_restart_pc),
+    .armed_q        (armed_q),
+    .keep_named     (keep_named),
+    .keep_owned_q   (keep_owned_q),
+    .keep_buffered_q(keep_buffered_q),
+    .keep_addr_q    (keep_addr_q),
+    .ij_fbuf_fire   (ij_fbuf_fire)
 );

@@ -359,24 +359,40 @@ module ldsp_fetch (
   end
 
   reg keep_v_q;
+  reg keep_owned_q;  // the bundle that found the word is in flight
+  reg keep_buffered_q;  // that bundle waits in the D to R buffer
   reg armed_q;
   reg [WordCodeW-1:0] keep_raw_q;
   reg [WordCodeW-1:0] keep_fixed_q;
   reg [AddrW-1:0] keep_addr_q;
 
-  wire keep_new = dec_take_d && !cm_squash && found_ce;
+  // A bundle with a correctable fetched word never commits, so the oldest
+  // such bundle in flight is the next to replay for a fetched word. Its word
+  // is kept until a squash, or until a redirect empties the D to R buffer
+  // that holds it, and younger words wait.
+  wire release_r = !dec_v_r || iss_issue_r;
+  wire keep_new = dec_take_d && !cm_squash && found_ce && !keep_owned_q;
   wire keep_named = keep_v_q && (cm_rep_array == LDSP_ARR_PTCM) &&
       (cm_rep_addr == {17'd0, keep_addr_q, 3'b000});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       keep_v_q <= 1'b0;
-      armed_q  <= 1'b0;
-    end else if (cm_replay) begin
-      armed_q <= keep_named;
+      keep_owned_q <= 1'b0;
+      keep_buffered_q <= 1'b0;
+      armed_q <= 1'b0;
+    end else if (cm_squash) begin
+      keep_owned_q <= 1'b0;
+      keep_buffered_q <= 1'b0;
+      if (cm_replay) armed_q <= keep_named;
     end else if (keep_new) begin
       keep_v_q <= 1'b1;
-      armed_q  <= 1'b0;
+      keep_owned_q <= 1'b1;
+      keep_buffered_q <= !release_r;
+      armed_q <= 1'b0;
+    end else begin
+      if (keep_buffered_q && redirect_r) keep_owned_q <= 1'b0;
+      if (redirect_r || release_r) keep_buffered_q <= 1'b0;
     end
   end
 

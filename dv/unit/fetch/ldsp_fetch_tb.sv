@@ -447,8 +447,19 @@ module ldsp_fetch_tb;
   assign dec_v_r = r_v;
   assign dec_sb_v_r = r_v && (r_act.kind != ACT_NONE);
   assign dec_sb_opcode_r = (r_act.kind == ACT_LOOP) ? OpcodeLoop : OpcodeJump;
-  assign dec_take_d = fe_v_d && (!r_v || iss_issue_r) && !sc_redirect_r && !sc_loop_set_r &&
-      !cm_squash;
+  // D TO R BUFFER
+  // Some runs give R decode's one-bundle buffer, so D can take a bundle while
+  // R holds a transfer whose redirect has not left. A directed stall holds
+  // the bundle at stall_pc in R once.
+  bit buffer_mode = 1'b0;
+  logic buffer_v = 1'b0;
+  logic [$bits(action_t)+418:0] buffer_bundle;
+  int stall_pc = -1;
+
+  wire kill_r = sc_redirect_r || sc_loop_set_r || cm_squash;
+  wire release_r = !r_v || iss_issue_r;
+
+  assign dec_take_d = fe_v_d && (buffer_mode ? !buffer_v : release_r) && !kill_r;
 
   // REPLAY STATE
   localparam logic [3:0] ArrayPtcm = 4'd1;
@@ -603,6 +614,8 @@ module ldsp_fetch_tb;
     end
   endtask
 
+  logic [$bits(action_t)+418:0] d_bundle;
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     hold_seen[cycle] = e1_hold;
@@ -624,25 +637,46 @@ module ldsp_fetch_tb;
         if (replay_mode && bundle_fault()) fault_pending = 1'b1;
         else check_issue();
       end
+      d_bundle = {
+        fe_pc_d,
+        fe_len_d,
+        fe_next_pc_d,
+        fe_lpend_d,
+        fe_lpback_d,
+        fe_syl_d,
+        fe_cw_d,
+        fe_cw_addr_d,
+        fe_cw_n_d,
+        lookup(int'(fe_pc_d))
+      };
       if (cm_squash) begin
         r_v <= 1'b0;
+        buffer_v <= 1'b0;
+      end else if (release_r) begin
+        if (buffer_v) begin
+          r_v <= !kill_r;
+          {r_pc, r_len, r_next, r_lpend, r_lpback, r_syl, r_cw, r_cw_addr, r_cw_n, r_act} <=
+              buffer_bundle;
+          buffer_v <= 1'b0;
+        end else if (dec_take_d) begin
+          r_v <= 1'b1;
+          {r_pc, r_len, r_next, r_lpend, r_lpback, r_syl, r_cw, r_cw_addr, r_cw_n, r_act} <=
+              d_bundle;
+        end else begin
+          r_v <= 1'b0;
+        end
+      end else if (kill_r) begin
+        buffer_v <= 1'b0;
       end else if (dec_take_d) begin
-        r_v <= 1'b1;
-        r_pc <= fe_pc_d;
-        r_len <= fe_len_d;
-        r_next <= fe_next_pc_d;
-        r_lpend <= fe_lpend_d;
-        r_lpback <= fe_lpback_d;
-        r_syl <= fe_syl_d;
-        r_cw <= fe_cw_d;
-        r_cw_addr <= fe_cw_addr_d;
-        r_cw_n <= fe_cw_n_d;
-        r_act <= lookup(int'(fe_pc_d));
-      end else if (iss_issue_r) begin
-        r_v <= 1'b0;
+        buffer_v <= 1'b1;
+        buffer_bundle <= d_bundle;
       end
       if (stall_left > 0) begin
         stall_left--;
+        stall_q <= 1'b1;
+      end else if (dec_take_d && release_r && !buffer_v && (int'(fe_pc_d) == stall_pc)) begin
+        stall_pc   = -1;
+        stall_left = 2;
         stall_q <= 1'b1;
       end else if ($urandom_range(0, 99) < stall_percent) begin
         stall_left = stall_burst ? $urandom_range(0, 15) : 0;
@@ -1410,6 +1444,18 @@ module ldsp_fetch_tb;
     return 72'(1) << index;
   endfunction
 
+  task automatic check_replayed(input string run, input longint count, input longint expected,
+                                input int words[$]);
+    if (count != expected) begin
+      fail($sformatf("%s replayed %0d times, expected %0d", run, count, expected));
+    end
+    foreach (words[index]) begin
+      if (peek(words[index]) != clean_code(words[index])) begin
+        fail($sformatf("word %0d still differs after the run", words[index]));
+      end
+    end
+  endtask
+
   // REPLAY OF A FETCHED WORD
   // A one-bit error in either word of a bundle that crosses a line, so the
   // replay's two-line read brings both lines. The replayed bundle issues four
@@ -1442,14 +1488,111 @@ module ldsp_fetch_tb;
       dr17_bank = dr17 ? (cross_pc >> 4) & 1 : -1;
       start_at(base);
       run_bundles(18);
-      if (replays - replays_before != 1)
-        fail($sformatf("trial %0d replayed %0d times", trial, replays - replays_before));
-      if (peek(word) != clean_code(word))
-        fail($sformatf("word %0d still differs after the run", word));
+      check_replayed($sformatf("trial %0d", trial), replays - replays_before, 1, '{word});
     end
     dr17_bank = -1;
     dma_at_replay = 1'b0;
     repair_early = 1'b0;
+    replay_mode = 1'b0;
+    repeat (20) @(negedge clk);
+  endtask
+
+  // CORRECTABLE WORDS CLOSE TOGETHER
+  // One flipped bit in each of two or three neighbouring words, which the
+  // next bundles read in turn, so D sees a younger word before the older
+  // bundle replays. Each word costs one replay. The shapes are two
+  // two-syllable bundles in two words, a one-syllable bundle with a
+  // four-syllable one behind it that ends in a third word, and three
+  // two-syllable bundles in three words.
+  task automatic test_replay_pairs();
+    replay_mode = 1'b1;
+    for (int trial = 0; trial < 36; trial++) begin
+      int shape = trial % 3;
+      int base = next_region();
+      int pc = base;
+      int first;
+      int words[$];
+      longint replays_before = replays;
+      act_every.delete();
+      act_visit.delete();
+      emit_random(pc, 3);
+      while (((pc >> 2) & (trial % 2 ? 3 : 1)) != 0) emit(pc, 1);
+      first = pc >> 3;
+      case (shape)
+        0: begin
+          emit(pc, 2);
+          emit(pc, 2);
+          words = '{first, first + 1};
+        end
+        1: begin
+          emit(pc, 1);
+          emit(pc, 4);
+          emit(pc, 1);
+          words = '{first, first + 2};
+        end
+        default: begin
+          emit(pc, 2);
+          emit(pc, 2);
+          emit(pc, 2);
+          words = '{first, first + 1, first + 2};
+        end
+      endcase
+      emit_random(pc, 12);
+      flush_image();
+      foreach (words[index]) flip_code(words[index], one_bit($urandom_range(0, 71)));
+      start_at(base);
+      run_bundles(20);
+      check_replayed($sformatf("pair trial %0d", trial), replays - replays_before, words.size(),
+                     words);
+    end
+    replay_mode = 1'b0;
+    repeat (20) @(negedge clk);
+  endtask
+
+  // CORRECTABLE WORD ON A WRONG PATH
+  // A branch waits in R while D takes the fall-through bundle into the D to
+  // R buffer, and that bundle holds a correctable word. Either the branch
+  // itself holds another one, or the branch target does. The wrong-path word
+  // must neither displace the older word nor keep the target's word out, so
+  // each run replays once.
+  task automatic test_replay_wrong_path();
+    replay_mode = 1'b1;
+    buffer_mode = 1'b1;
+    timed = 1'b0;
+    for (int trial = 0; trial < 24; trial++) begin
+      int base = next_region();
+      int pc = base;
+      int branch_pc, branch_word, target, target_word, fault;
+      longint replays_before = replays;
+      act_every.delete();
+      act_visit.delete();
+      emit_random(pc, 3);
+      while (((pc >> 2) & 1) != 0) emit(pc, 1);
+      branch_pc   = pc;
+      branch_word = pc >> 3;
+      emit(pc, 2);
+      emit(pc, 2);
+      emit_random(pc, 6);
+      target = ((pc + 64) & ~15) + 8 * (trial % 2);
+      target_word = target >> 3;
+      pc = target;
+      emit(pc, 2);
+      emit_random(pc, 8);
+      act_every[branch_pc] = branch_to(target);
+      flush_image();
+      fault = (trial % 4 < 2) ? branch_word : target_word;
+      flip_code(branch_word + 1, one_bit($urandom_range(0, 71)));
+      flip_code(fault, one_bit($urandom_range(0, 71)));
+      stall_pc = branch_pc;
+      start_at(base);
+      run_bundles(12);
+      check_replayed($sformatf("wrong-path trial %0d", trial), replays - replays_before, 1,
+                     '{fault});
+      store_word(branch_word + 1);
+    end
+    stall_pc = -1;
+    timed = 1'b1;
+    buffer_mode = 1'b0;
     replay_mode = 1'b0;
     repeat (20) @(negedge clk);
   endtask
@@ -1830,6 +1973,10 @@ module ldsp_fetch_tb;
     test_replay_loop();
     $display("replay in loop bodies done: %0d replays, errors %0d", replays, errors);
     $display("  cost of %0d replays: at most %0d cycles", replays_costed, replay_cost_max);
+    test_replay_pairs();
+    $display("correctable words close together done: %0d replays, errors %0d", replays, errors);
+    test_replay_wrong_path();
+    $display("correctable word on a wrong path done: %0d replays, errors %0d", replays, errors);
     test_fbuf_inject();
     $display("fetch buffer injection done: %0d replays, errors %0d", replays, errors);
     test_ptcm_ops();
