@@ -106,10 +106,6 @@ Weaknesses found
 - Issue's own tag counter, scoreboard and E1 forward-control flops have no
   parity, so one upset there can pick a wrong operand silently. The campaign
   does not draw them.
-- A correctable word on a wrong path can replace the corrected word that
-  fetch keeps, because fetch now also keeps words of bundles that enter the
-  D to R buffer and are then discarded by a redirect. It needs two upsets in
-  different words to matter.
 - With fetch reading ahead from its own state, program TCM DMA throughput
   under traffic fell from 443.3 to 361.1 MB/s for reads and from 386.3 to
   333.0 MB/s for writes (``ptdma_throughput``), and the longest DMA beat wait
@@ -122,9 +118,6 @@ Weaknesses found
   bound checkers. The other top-level tests check register files or the
   commit trace, plant upsets or read internal signals by name, and the
   flattened netlist has none of these.
-- The fetch unit keeps one corrected program word. If a younger bundle finds
-  another correctable word before the older bundle replays, the older one
-  replays twice, which the replay limit still allows.
 - ``cm_replay`` reaches the program TCM address and enables in its own cycle.
   That path is part of the failing timing above.
 - The testbench's ``upset_parity`` flips an SB or LS parity register as soon

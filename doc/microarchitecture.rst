@@ -700,9 +700,14 @@ A sequential fetch reads one 128-bit line. A redirect reads the target line
 and the next one in the same cycle from the even and odd banks, so a bundle
 that crosses a line costs nothing extra. The fetch buffer holds four lines
 with their check bits, and the aligner extracts the bundle at its PC across
-a line boundary. If the aligner's PC is neither in the buffer nor in flight,
-fetch restarts at the aligner's PC, so fetch can never hang. A fetch-buffer
-injection (``ij_fbuf_fire``, ``ij_index`` = entry * 2 + word) flips the
+a line boundary. It waits for the next line only when the bundle starts past
+offset 0 and the rest of its line holds no stop bit. A bundle at offset 0
+ends in its own line even without a stop bit, because it is cut at four
+syllables. If the head entry holds another line than the aligner's PC, or
+the bundle needs the next line and the next entry holds another one, fetch
+restarts with a two-line read at the aligner's PC. It then predicts
+loop-backs from the end of that bundle, so the restart brings the lines that
+the bundle needs. A fetch-buffer injection (``ij_fbuf_fire``, ``ij_index`` = entry * 2 + word) flips the
 stored code word after any capture of the same cycle, so the bundle that
 reads it finds the error in D.
 
@@ -915,13 +920,19 @@ repairing the word and fetching the bundle again.
   replay's redirect fetch and starts once that fetch has been granted. The
   fetch unit decodes the code words of every bundle that D takes and keeps
   the raw and the corrected code word of the first failing word, with its
-  address, when that word is correctable. A replay whose logged word
-  (``cm_rep_array`` PTCM, ``cm_rep_addr``) is the kept word arms it. From
-  then on, a fetched copy that still equals the kept raw word is written
-  into the fetch buffer corrected, so the replay does not wait for the
-  repair, and a loop body fetched again before the repair lands is
-  corrected in the same way. The F2 path gains only the 72-bit compare with
-  the kept raw word and one mux, in parallel with the line swap. DMA and the
+  address, when that word is correctable and no older bundle in flight owns
+  the kept word. A bundle with a correctable fetched word never commits, so
+  the owner is the next bundle to replay for a fetched word, whatever
+  younger or wrong-path words D has seen. The owner gives the word up at a
+  squash, and at a redirect while it still waits in the D to R buffer, which
+  fetch follows from ``dec_v_r`` and ``iss_issue_r`` into a register. A
+  replay whose logged word (``cm_rep_array`` PTCM, ``cm_rep_addr``) is the
+  kept word arms it. From then on, a fetched copy that still equals the kept
+  raw word is written into the fetch buffer corrected, so the replay does
+  not wait for the repair, and a loop body fetched again before the repair
+  lands is corrected in the same way until D keeps another word. The F2 path
+  gains only the 72-bit compare with the kept raw word and one mux, in
+  parallel with the line swap. DMA and the
   scrubber stay off the program TCM from t + 1 until the replay's lines are
   read.
 * Cycle t + 9: the replayed bundle reaches C. Absent new upsets it commits,

@@ -742,12 +742,16 @@ Unit testbenches
    * - ``dv/unit/fetch``
      - sequential streams, branches, loops and nested loops, transfers in a
        loop body, a squash at every cycle of a loop run, wrap at the top of
-       the program TCM, straddling bundles, random streams, DMA traffic and
-       planted bit flips, replay of a fetched word with substitution of the
-       corrected word (line-crossing bundles, loop bodies, a partial DMA
-       write holding a bank at the replay), program TCM repair, DMA-read
-       rewrite, injection into the program TCM and the fetch buffer, scrub
-       reads, and a partial DMA stream against redirects
+       the program TCM, straddling bundles, loop bodies that end in a
+       four-syllable bundle without a stop bit at every line offset, random
+       streams, DMA traffic and planted bit flips, replay of a fetched word
+       with substitution of the corrected word (line-crossing bundles, loop
+       bodies, a partial DMA write holding a bank at the replay), one replay
+       for each of two or three flipped words in neighbouring bundles, one
+       replay when a wrong-path bundle with a flipped word waits in a model
+       of the D to R buffer, program TCM repair, DMA-read rewrite, injection
+       into the program TCM and the fetch buffer, scrub reads, and a partial
+       DMA stream against redirects
    * - ``dv/unit/lsu``
      - vector accesses at every offset, scalar sizes, overlap holds, a full
        store buffer, exceptions, AGU modes, read errors, store-buffer entry
