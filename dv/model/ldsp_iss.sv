@@ -975,8 +975,8 @@ package ldsp_iss_pkg;
       if (is_vec && rt[4]) illegal = 1;
       if (is_load && !is_vec && ls_mode == LDSP_LS_MODE_PM && rt == rb) illegal = 1;
     end
+    if (slot_v[LDSP_SLOT_VM] && vm[6]) illegal = 1;
     if (vm_op != 0) begin
-      if (vm[6]) illegal = 1;
       if ((vm_op == LDSP_VM_VRD || vm_op == LDSP_VM_ACLR) && (vm[20:17] != 0 || vm[7])) illegal = 1;
       if (vm_op == LDSP_VM_VRD && vm[5:0] > LDSP_VM_SHIFT_MAX) illegal = 1;
     end

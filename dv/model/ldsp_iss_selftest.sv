@@ -352,7 +352,7 @@ module ldsp_iss_selftest;
 
   // ILLEGAL BUNDLES
   task automatic test_illegal();
-    int starts[6] = '{0, 8, 16, 28, 32, 36};
+    int starts[7] = '{0, 8, 16, 28, 32, 36, 52};
     asm_clear();
     void'(asm_b2(asm_nop(), asm_nop()));
     void'(asm_b2(asm_addi(1, 0, 1), asm_lw_pm(1, 2, 0, 4)));
@@ -363,6 +363,7 @@ module ldsp_iss_selftest;
     asm_word(40, asm_lsnop());
     asm_word(44, asm_vmnop());
     asm_word(48, asm_vanop());
+    asm_word(52, asm_vmnop() | 32'h8000_0040);
     foreach (starts[k]) begin
       iss_reset(0);
       iss_run();
