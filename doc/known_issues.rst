@@ -80,6 +80,20 @@ Tests that fail are listed here and in ``dv/tests/known_fail.list``.
 - ``dr2_dtcm_repair_dma``. One correctable data TCM error under a scrubber
   read-modify-write and partial DMA writes to its bank adds 14 cycles, above
   the limit of 12 (see above).
+- ``bounds_dtcm_replay_traffic``. The same bound fails with one DMA read and
+  one partial DMA write on the load's bank and the scrubber fixing another
+  word there. A correctable load adds up to 15 cycles and a correctable base
+  register of the load up to 14, because the rewrite after the DMA read, the
+  partial write and the scrubber's fix all rank above the replayed access.
+- ``bounds_ptcm_two_words``. Two correctable program words fetched one right
+  after the other give three replays and three PTCM events, where the
+  specification gives one repair, and so one event and one replay, per word.
+  Fetch keeps one corrected word, and the younger word replaces it before the
+  older bundle replays (see the weakness below).
+- ``bounds_ptcm_scrub_loop``. The program TCM walk does not move while the
+  core runs a hardware loop whose body lies in one line, because fetch reads
+  that line in every cycle and the walk has the lowest rank (see the weakness
+  below).
 
 Weaknesses found
 ----------------
