@@ -85,11 +85,6 @@ Tests that fail are listed here and in ``dv/tests/known_fail.list``.
   word there. A correctable load adds up to 15 cycles and a correctable base
   register of the load up to 14, because the rewrite after the DMA read, the
   partial write and the scrubber's fix all rank above the replayed access.
-- ``bounds_ptcm_two_words``. Two correctable program words fetched one right
-  after the other give three replays and three PTCM events, where the
-  specification gives one repair, and so one event and one replay, per word.
-  Fetch keeps one corrected word, and the younger word replaces it before the
-  older bundle replays (see the weakness below).
 - ``bounds_ptcm_scrub_loop``. The program TCM walk does not move while the
   core runs a hardware loop whose body lies in one line, because fetch reads
   that line in every cycle and the walk has the lowest rank (see the weakness
