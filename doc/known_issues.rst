@@ -82,6 +82,15 @@ Tests that fail are listed here and in ``dv/tests/known_fail.list``.
 - ``dr2_dtcm_repair_dma``. One correctable data TCM error under a scrubber
   read-modify-write and partial DMA writes to its bank adds 14 cycles, above
   the limit of 12 (see above).
+- ``bounds_dtcm_replay_traffic``. The same bound fails with one DMA read and
+  one partial DMA write on the load's bank and the scrubber fixing another
+  word there. A correctable load adds up to 15 cycles and a correctable base
+  register of the load up to 14, because the rewrite after the DMA read, the
+  partial write and the scrubber's fix all rank above the replayed access.
+- ``bounds_ptcm_scrub_loop``. The program TCM walk does not move while the
+  core runs a hardware loop whose body lies in one line, because fetch reads
+  that line in every cycle and the walk has the lowest rank (see the weakness
+  below).
 
 Weaknesses found
 ----------------
@@ -108,10 +117,6 @@ Weaknesses found
 - Issue's own tag counter, scoreboard and E1 forward-control flops have no
   parity, so one upset there can pick a wrong operand silently. The campaign
   does not draw them.
-- A correctable word on a wrong path can replace the corrected word that
-  fetch keeps, because fetch now also keeps words of bundles that enter the
-  D to R buffer and are then discarded by a redirect. It needs two upsets in
-  different words to matter.
 - With fetch reading ahead from its own state, program TCM DMA throughput
   under traffic fell from 443.3 to 361.1 MB/s for reads and from 386.3 to
   333.0 MB/s for writes (``ptdma_throughput``), and the longest DMA beat wait
@@ -124,9 +129,6 @@ Weaknesses found
   bound checkers. The other top-level tests check register files or the
   commit trace, plant upsets or read internal signals by name, and the
   flattened netlist has none of these.
-- The fetch unit keeps one corrected program word. If a younger bundle finds
-  another correctable word before the older bundle replays, the older one
-  replays twice, which the replay limit still allows.
 - ``cm_replay`` reaches the program TCM address and enables in its own cycle.
   That path is part of the failing timing above.
 - The testbench's ``upset_parity`` flips an SB or LS parity register as soon
