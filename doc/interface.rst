@@ -637,12 +637,15 @@ bank left idle. The outcomes seen at the ports follow.
        redirect fetch, the repair of a replayed word, a DMA beat that has
        waited eight cycles, the rewrite of a word that a DMA read found
        correctable, the scrubber's fix, an injection, a redirect fetch that
-       has waited three cycles, a DMA beat that lost twice, a redirect fetch
-       (with fetch's two-line read while a branch, jump or loop setup waits
-       to resolve), a DMA beat that lost once, a sequential fetch, a fresh
-       DMA beat and the scrubber. A read-modify-write needs the bank only for
-       its read and its write, and fetch may read the bank in the cycle
-       between them.
+       has waited three cycles, a DMA beat that lost twice, a scrubber read
+       that has waited 63 cycles (except against the two one-line reads
+       after a two-line read), a redirect fetch (with fetch's two-line read
+       while a branch, jump or loop setup waits to resolve), a DMA beat that
+       lost once, a sequential fetch, a scrubber read that has waited 15
+       cycles, a fresh DMA beat and the scrubber. Below fetch the scrubber
+       takes only a bank that fetch leaves idle. A read-modify-write
+       needs the bank only for its read and its write, and fetch may read the
+       bank in the cycle between them.
        While a replay refetches, DMA waits for the replayed bundle's lines.
        Without upsets a stream of partial DMA writes delays a redirect fetch
        by at most three cycles (the writes of the two beats granted just
@@ -705,7 +708,9 @@ The scrubber walks both TCMs in the background, one word at a time, in
 increasing address order and then round again. The data TCM walk (DEN) and
 the program TCM walk (PEN) are separate and run side by side. Each walk
 requests its next word INTERVAL cycles after its last read was granted, at the
-lowest rank of the bank arbiter. A clean word is left alone. A correctable word
+lowest rank of the bank arbiter. The program walk rises in rank while it waits
+(see Requests that meet), so fetch cannot hold it off. A clean word is left
+alone. A correctable word
 is logged (source SCRUB, UE clear) and rewritten by a repair. An uncorrectable
 word is logged (source SCRUB, UE set), sets ERRIRQ and is left as it is, so
 poison stays poison. Each finding counts in ERRCNT of its array, with
@@ -718,6 +723,27 @@ to word 0. Without competing traffic a pass takes (INTERVAL + 1) cycles per
 word: 16,384 cycles for the data TCM and 4,096 for the program TCM at INTERVAL
 0. The program walk visits every 64-bit word, and PPOS shows bits 11:2 of the
 next word index, that is its row within the two line banks.
+
+While the core runs, the program walk keeps a guaranteed rate whatever fetch
+does, in loops of one bundle and in code with a branch in every bundle. At
+INTERVAL i it is granted its next word at most i + 66 cycles after the last
+one. Each cycle in which one of the following keeps it off adds one cycle to
+that bound:
+
+* a replay, from its detection until its two-line read,
+* a repair, a scrubber fix or an injection,
+* a read-modify-write holding the word's line bank,
+* a DMA beat that has lost twice or has waited eight cycles,
+* a redirect fetch that has waited three cycles.
+
+At INTERVAL 0 without DMA and upsets the program walk therefore reads at least
+one word in every 66 cycles, and a pass takes at most 270,336 cycles (4.2 ms at
+64 MHz). Most of the time it is much faster, because it reads any line bank
+that fetch leaves idle at once. The walk takes a line bank away from fetch at
+most once in 64 cycles, and a slot from a DMA beat that has not lost at most
+once in 16. Such a read can cost a one-bundle loop one cycle, and a taken
+transfer whose own two-line read it takes costs three cycles instead of two.
+With PEN clear the walk never delays fetch or DMA.
 
 A new INTERVAL applies to the word that a walk is waiting for, and a walk
 that is enabled after a pause of at least INTERVAL cycles requests at once.

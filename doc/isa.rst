@@ -356,7 +356,10 @@ LOOP and LOOPI in a bundle at PC with length ``len`` set, at commit::
 where ``len13`` is the body length in syllables and the count is the
 unsigned value of ``rs1`` or of ``cnt9``. With a count of zero the body is
 skipped, the successor is LEk and LCk stays zero. Otherwise the successor is
-LSk. A loop setup costs two cycles once. Iterations cost nothing.
+LSk. A loop setup costs two cycles once. Iterations cost nothing while no
+other requester uses the program TCM. With the program scrubber walk on, one
+iteration in 64 cycles can cost one cycle (see the interface specification,
+Scrubber).
 
 The loop-end bundle of level k is a bundle whose end equals LEk. When it
 commits, the successor is chosen as follows:

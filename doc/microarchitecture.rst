@@ -587,12 +587,16 @@ Each program TCM bank (even and odd lines) grants:
 #. an injection,
 #. a redirect fetch that has been refused three times,
 #. a DMA beat that lost twice,
+#. a scrubber read that has waited 63 cycles (a late walk), except against
+   the two one-line reads that follow a two-line read,
 #. a redirect fetch, or the two-line read of fetch while the bundle in R
    holds a transfer,
 #. a DMA beat that lost once,
 #. a sequential fetch,
+#. a scrubber read that has waited 15 cycles, on a bank that fetch leaves
+   idle,
 #. a DMA beat,
-#. the scrubber.
+#. the scrubber, on a bank that fetch and DMA leave idle.
 
 The replay's fetch ranks above the repair because a repair first would push a
 replay past its cycle budget. DMA, the scrubber, repairs and injections stay
@@ -669,6 +673,25 @@ error interrupt for the poisoned word only. Only one merge is in the pipe's
 second stage per cycle, so the two events never meet and none is dropped.
 The AXI port logs no write event for the program TCM, and each merge finding
 is therefore logged once.
+
+A one-bundle loop reads its line in every cycle, or both lines when the
+body crosses a line, and a branch in every bundle keeps a two-line read
+asked for in every cycle, so the walk would never find a bank that fetch
+leaves idle. A counter in the program TCM (``scr_age_q``) therefore counts
+the cycles that the walk request has waited and stops at 63. From 15 it
+takes an idle bank from a beat that has not lost, and at 63 it takes its
+bank from any fetch read other than the replay's, a redirect refused three
+times and the one-line reads of the two cycles after a two-line read
+(``pair_after_q``). Those two reads bring in the target's next line after
+a taken transfer, so a late walk costs a taken transfer a cycle only when
+it takes the transfer's own two-line read. The arbiter cannot tell a taken
+transfer from one that falls through, because it decides before R resolves,
+so a branch in every bundle must not hold the walk off. The grant restarts
+the count, so fetch loses at most one read in 64 cycles and DMA at most one
+slot in 16. The walk never outranks a beat that has lost twice, so a beat
+loses to it at most once and only before its eighth cycle, and the DMA bound
+below is unchanged. The replay window keeps the walk off both banks as
+before, so the replay bound does not change either.
 
 A DMA beat that has waited eight cycles is overdue. It keeps both banks free
 of new injections and rewrite or fix repairs while it waits, because one on
@@ -774,6 +797,8 @@ pipeline:
 * Fetch keeps a count. When it fetches the line that holds the loop end with
   more iterations left, it redirects to the loop start next. It does this
   only when its own path entered that line at or before the loop-end bundle.
+  The loop-back reads the start line alone when the body lies in one line,
+  and the start line and the next one otherwise.
   A branch into the loop-end line past the end bundle must not loop back,
   because the aligner never will.
 * The aligner keeps a second count and steps from the end of the loop-end
@@ -1042,6 +1067,8 @@ Data word w is requested at bank w[3:0] and row w[13:4]. Program word i is
 requested by its word index, which the program TCM splits into line bank
 i[1], row i[11:2] and word i[0], so the program walk alternates between the
 two line banks every two words.
+The walk itself has no rank logic. The program TCM ages its request and
+lets an aged one move up (see the program TCM ranks).
 
 A walk is granted at most once a cycle and its result returns exactly two
 cycles after the grant, so two copies of the position, shifted every cycle,

@@ -557,8 +557,8 @@ module ldsp_cover_ptcm (
     cp_dma_repair: coverpoint (dma_hit & rep_hit) != 0 {bins hit = {1'b1};}
     cp_dma_hold: coverpoint (dma_hit & hold) != 0 {bins hit = {1'b1};}
     cp_repair_hold: coverpoint (rep_hit & hold) != 0 {bins hit = {1'b1};}
-    // The walk presents its read only in a cycle in which no fetch, DMA beat or repair asks
-    // for the program TCM, so it meets nothing but a held bank.
+    // The walk waits for an empty fix queue, so a held bank in front of it is a partial DMA
+    // write or an injection.
     cp_scrub_hold: coverpoint (scr_hit & hold) != 0 {
       bins hit = {1'b1};
     }

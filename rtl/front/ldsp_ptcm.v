@@ -67,6 +67,8 @@ module ldsp_ptcm (
   localparam integer QueueDepth = 3;
   localparam integer QueueCountW = 2;
   localparam [3:0] AgeLimit = 4'd8;  // DMA wait before it outranks repair clients and injections
+  localparam [5:0] ScrubAged = 6'd15;  // walk wait before it outranks a fresh DMA beat
+  localparam [5:0] ScrubLate = 6'd63;  // walk wait before it outranks fetch
 
   // OPERATIONS IN THE RESPONSE PIPE
   localparam [2:0] OpDma = 3'd0;
@@ -119,6 +121,18 @@ module ldsp_ptcm (
     else if (!redirect_aged) redirect_wait_q <= redirect_wait_q + 2'd1;
   end
 
+  // SCRUB AGE
+  reg [5:0] scr_age_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) scr_age_q <= 6'd0;
+    else if (pt_scr_gnt || !scr_pt_req) scr_age_q <= 6'd0;
+    else if (scr_age_q != ScrubLate) scr_age_q <= scr_age_q + 6'd1;
+  end
+
+  wire             scr_aged = (scr_age_q >= ScrubAged);
+  wire             scr_late = (scr_age_q == ScrubLate);
+
   // RESPONSE PIPE
   // Stage 1 is the cycle after the grant. Stage 2 holds the raw code word and
   // returns the response, and a read-modify-write writes its bank from there.
@@ -136,6 +150,7 @@ module ldsp_ptcm (
   wire             s1_holds = s1_v_q && (s1_op_q >= OpDmaMerge) && (s1_op_q != OpScrub);
   wire             s2_holds = s2_v_q && (s2_op_q >= OpDmaMerge) && (s2_op_q != OpScrub);
   wire [      1:0] hold;
+  reg  [      1:0] pair_after_q;  // two-line reads granted one and two cycles ago
   wire [      1:0] rmw_write;
   wire             s2_write;
 
@@ -263,8 +278,11 @@ module ldsp_ptcm (
   // Order per bank: held read-modify-write, replay redirect, the repair
   // sequencer's repair, overdue DMA, the repair clients of DMA rewrites and
   // scrub fixes, injection, redirect refused three times, DMA lost twice,
-  // redirect, DMA lost once, sequential fetch, DMA, scrub. A two-line read
-  // needs both banks and keeps DMA ranked below it off both while it waits.
+  // a walk read that has waited ScrubLate cycles, redirect, DMA lost once,
+  // sequential fetch, a walk read that has waited ScrubAged cycles on a bank
+  // that fetch leaves idle, DMA, and a walk read on a bank that fetch and DMA
+  // leave idle. A two-line read needs both banks and keeps DMA ranked below it
+  // off both while it waits.
   // Only one operation other than fetch is granted per cycle. From cm_replay
   // until the replay's lines are read, only that read and a held write use
   // the banks, so the replay never waits behind a new read-modify-write.
@@ -278,7 +296,7 @@ module ldsp_ptcm (
   // transfer, so a redirect from R is granted before it resolves. Only the
   // line and row carry the redirect, and they steer the fetch rows alone.
   wire [1:0] seq_hit = {2{fe_req_f1 && !fe_redirect_f1}} & {fe_seq_odd_f1, !fe_seq_odd_f1};
-  wire scr_ok = scr_pt_req && !replay_block && fix_empty && !axi_pt_req && !fe_req_f1;
+  wire scr_ok = scr_pt_req && !replay_block && fix_empty;
   wire [1:0] scr_hit = {2{scr_ok}} & {scr_pt_addr[1], !scr_pt_addr[1]};
 
   // An overdue beat keeps both banks from new injections and repair-client
@@ -292,7 +310,25 @@ module ldsp_ptcm (
   wire [1:0] rep_gnt = rep_hit & ~hold & {2{rp_pt_req || !due_keep}};
   wire [1:0] inj_gnt = inj_hit & ~hold & ~rep_hit & {2{rep_gnt == 2'b00 && !dma_due}};
   wire slow_busy = (rep_gnt | inj_gnt | due_gnt) != 2'b00;
-  wire [1:0] dma_free = dma_hit & ~hold & ~rep_hit & ~inj_hit & {2{!slow_busy && !dma_due}};
+  wire [1:0] side_free = ~hold & ~rep_hit & ~inj_hit & {2{!slow_busy}};
+
+  // A late walk takes its bank from a fetch read and from a beat that has
+  // lost once. It yields to the replay's read, a redirect refused three times,
+  // a beat that has lost twice, which keeps the DMA bound, and the two
+  // one-line reads after a two-line read, which hold the target of a taken
+  // transfer. The grant restarts the wait, so fetch loses at most one read in
+  // 64 cycles. Below fetch, an aged walk takes an idle bank from a beat that
+  // has not lost.
+  wire dma_lost = axi_pt_req && (dma_aged || dma_old || dma_due);
+  wire [1:0] fetch_need = {2{pair_req}} | seq_hit;
+  wire seq_kept = (pair_after_q != 2'b00) && (seq_hit != 2'b00);
+  wire scr_late_ok = scr_late && !aged_req && !seq_kept && !(axi_pt_req && (dma_old || dma_due));
+  wire scr_idle_ok = !axi_pt_req || (scr_aged && !dma_lost);
+  wire [1:0] scr_late_gnt = scr_hit & side_free & {2{scr_late_ok}};
+  wire [1:0] scr_idle_gnt = scr_hit & side_free & ~fetch_need & {2{scr_idle_ok}};
+  wire [1:0] scr_gnt = scr_late_gnt | scr_idle_gnt;
+  wire walk_first = (scr_late_gnt != 2'b00);
+  wire [1:0] dma_free = dma_hit & side_free & {2{!dma_due && (scr_gnt == 2'b00)}};
 
   // A read-modify-write needs its bank only to read and to write. Fetch may
   // read the bank in the cycle between, since a read cannot land between the
@@ -306,13 +342,17 @@ module ldsp_ptcm (
 
   wire replay_gnt = replay_req && (write_hold == 2'b00);
   wire aged_gnt = aged_req && (top_claim == 2'b00);
-  wire plain_gnt = plain_req && (old_claim == 2'b00);
+  wire plain_gnt = plain_req && (old_claim == 2'b00) && !walk_first;
   wire pair_gnt = replay_gnt || aged_gnt || plain_gnt;
 
   wire [1:0] dma_gnt = due_gnt | (dma_free & ({2{dma_old && !aged_req}} |
       ({2{!pair_req}} & ({2{dma_aged}} | ~seq_hit))));
-  wire [1:0] seq_gnt = seq_hit & ~aged_claim;
-  wire [1:0] scr_gnt = scr_hit & ~hold & ~rep_hit & ~inj_hit & {2{!slow_busy}};
+  wire [1:0] seq_gnt = seq_hit & ~aged_claim & ~scr_late_gnt;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pair_after_q <= 2'b00;
+    else pair_after_q <= {pair_after_q[0], pair_gnt};
+  end
 
   assign pt_gnt_f1  = pair_gnt || (seq_gnt != 2'b00);
   assign pt_dma_gnt = (dma_gnt != 2'b00);
@@ -354,6 +394,7 @@ module ldsp_ptcm (
         else if (due_hit[bank]) other_row = axi_pt_addr[AddrW-1:2];
         else if (rep_hit[bank]) other_row = rep_addr[AddrW-1:2];
         else if (inj_hit[bank]) other_row = ij_pt_addr[AddrW-1:2];
+        else if (scr_gnt[bank]) other_row = scr_pt_addr[AddrW-1:2];
         else if (dma_hit[bank]) other_row = axi_pt_addr[AddrW-1:2];
         else other_row = scr_pt_addr[AddrW-1:2];
       end
