@@ -12,7 +12,9 @@ hold, squash, grant and issue decisions onto flops (bank decisions a cycle
 ahead, the registered store-buffer head, the buffer between D and R, the
 registered squash and replay, voted copies of the hold and squash), and
 DR-40 to DR-47 from a second review of the same plan, in which the reviewer
-worked the cases cycle by cycle and recomputed the budgets. The last
+worked the cases cycle by cycle and recomputed the budgets. DR-48 to DR-53
+came from the review of the plan that gives the program TCM scrubber walk a
+share of the line banks under loops. The last
 column names the test or run that covers each one: a top-level test of
 ``dv/tests/ldsp_tests.list``, a unit testbench under ``dv/unit``, or a
 Murphi model, which also checks the rule that the fix replaced and finds the
@@ -479,3 +481,67 @@ failing case with it.
        its own cycle. The bank-word model bounds the wait of the core access
        and the drain at 9 cycles beside the DMA bound.
      - ``dr2_dma_starve``, ``model/ldsp_bankword.m``
+   * - DR-48
+     - A one-bundle loop whose bundle holds a branch that is never taken
+       asks for a two-line read in every cycle. With the walk ranked below
+       the two-line read of a transfer in R, it is never granted, and the
+       same holds for straight code with a branch in every bundle.
+     - high
+     - A walk that has waited 63 cycles takes its bank from every fetch read
+       except the replay's, a redirect refused three times and the two
+       one-line reads after a two-line read, so a transfer in R no longer
+       holds it off. The guaranteed rate is one word in INTERVAL + 66 cycles.
+     - ``formal/ldsp_ptcm_arb.sby`` (``p_walk_first``, ``p_walk_bound``),
+       ``bounds_ptcm_scrub_loop``
+   * - DR-49
+     - With the walk on, a one-bundle loop loses fetch reads to it, so
+       iterations are no longer free.
+     - high
+     - Partly fixed. The walk takes a bank from fetch only after 63 cycles
+       of waiting, so a loop loses at most one read in 64 cycles, and only
+       when fetch leaves the walk's bank busy in every one of them. A loop
+       buffer that issues the body without reading the program TCM again
+       would remove the cost, but it changes fetch and the aligner and was
+       not done. The cost is stated in the specifications and listed in the
+       known issues.
+     - ``bounds_ptcm_scrub_loop`` (loop cycles with and without the walk),
+       ``kernel_fir``
+   * - DR-50
+     - A late walk takes the one-line read right after a taken transfer's
+       two-line read. The second target bundle crosses into that line, so
+       the transfer costs three cycles.
+     - medium
+     - The late walk yields to the one-line reads of the two cycles after
+       any two-line read. It can still take a transfer's own two-line read,
+       because the arbiter decides before the transfer resolves and a
+       branch in every bundle must not hold the walk off (DR-48). That case
+       costs one cycle at most once in 64 cycles, with the walk on, and is
+       stated in the specifications.
+     - ``formal/ldsp_ptcm_arb.sby`` (``p_walk_first``),
+       ``scalar_branch_penalty``
+   * - DR-51
+     - The planned ``fe_claim_f1`` from fetch would have carried decode's R
+       registers through fetch into the arbiter's walk decision.
+     - medium
+     - Dropped. The walk ranks use only the arbiter's own flops and the
+       request signals it already had, and fetch is unchanged.
+     - ``make lint``, ``make elab``
+   * - DR-52
+     - Under a continuous DMA stream the walk gets no idle-bank grant, and
+       an aged walk takes the bank fetch is reading, so straight code loses
+       fetch reads.
+     - medium
+     - A walk that has waited 15 cycles first takes a bank that fetch leaves
+       idle from a DMA beat that has not lost. It takes a bank from fetch
+       only at 63 cycles, which straight code never lets it reach without
+       DMA beats that have lost.
+     - ``formal/ldsp_ptcm_arb.sby`` (``p_walk_takes_dma_aged``,
+       ``p_walk_takes_fetch_late``), ``dma_wait_scrub``, ``scrub_pass_time``
+   * - DR-53
+     - The plan's figures for a loop whose body lies in one line assume a
+       one-line loop-back read, while a loop-back was taken to read two
+       lines.
+     - low
+     - No change to the design. A loop-back reads the start line alone when
+       the body lies in one line, and the microarchitecture now says so.
+     - ``bounds_ptcm_scrub_loop``
