@@ -181,9 +181,9 @@ endtask
 // across the replayed access. +BOUNDS_WIDE sweeps the placements for x more finely.
 task automatic bounds_dtcm_sweep(int variant);
   bit replayed;
-  int scrubs[$] = '{-7, -5, 3};
+  int scrubs[$] = '{-7, -4, 3};
   int reads[$] = '{8, 10, 12, 14};
-  int gaps[$] = '{-2, 1, 4};
+  int gaps[$] = '{1, 2, 4};
   if (variant == BOUNDS_X_ERROR && $test$plusargs("BOUNDS_WIDE")) begin
     scrubs = '{-10, -8, -7, -6, -5, -4, 3};
     reads  = '{7, 8, 9, 10, 11, 12, 13, 14};
@@ -274,27 +274,29 @@ task automatic test_bounds_ptcm_two_words();
 endtask
 
 // PROGRAM WALK UNDER A HARDWARE LOOP
-// The walk is granted a word at most 16 cycles after the last at INTERVAL 0, and it may slow
-// a loop by at most one cycle in 16. Body bundle k adds to v(2+k), so only a one-bundle body
-// stalls, for one cycle on the VADD result of the previous pass.
+// At INTERVAL 0 the walk is granted a word at most 66 cycles after the last, and it takes a
+// line bank from fetch at most once in 64 cycles, which costs a loop one cycle each time.
+// Body bundle k adds to v(2+k), so only a chained one-bundle body stalls, for one cycle on
+// the VADD result of the previous pass. An unchained body adds v7 instead.
 localparam int BOUNDS_LOOP_COUNT = 4000;
 localparam int BOUNDS_WINDOW = 2000;
-localparam int BOUNDS_GRANT_GAP = 16;
+localparam int BOUNDS_GRANT_GAP = 66;
+localparam int BOUNDS_STEAL_GAP = 64;
 
-function automatic int asm_bounds_loop(int bundles, int syllable);
+function automatic int asm_bounds_loop(int bundles, int syllable, bit chained);
   int at;
   int body;
   asm_clear();
   asm_prologue();
   /* verilator unroll_disable */
-  for (int v = 2; v <= 6; v++) void'(asm_b1(asm_vld(v, 8, 32 * v)));
+  for (int v = 2; v <= 7; v++) void'(asm_b1(asm_vld(v, 8, 32 * v)));
   asm_li(5, BOUNDS_LOOP_COUNT);
   asm_align_line((syllable + 3) % 4);
   at   = asm_b1(asm_loop(0, 5, 0));
   body = asm_here();
   /* verilator unroll_disable */
   for (int k = 0; k < bundles; k++)
-  void'(asm_b2(asm_addi(1 + k, 1 + k, 1), asm_vadd(2 + k, 2 + k, 2 + bundles)));
+  void'(asm_b2(asm_addi(1 + k, 1 + k, 1), asm_vadd(2 + k, chained ? 2 + k : 7, 2 + bundles)));
   asm_patch(at, asm_here());
   asm_filler(2);
   asm_end();
@@ -308,7 +310,8 @@ function automatic longint bounds_last_commit(int pc);
   return -1;
 endfunction
 
-task automatic bounds_loop_run(string name, int bundles, int body, bit walk, output longint cycles);
+task automatic bounds_loop_run(string name, int bundles, int body, int spacing, bit walk,
+                               output longint cycles);
   logic [31:0] first;
   logic [31:0] last;
   logic [31:0] count;
@@ -319,7 +322,6 @@ task automatic bounds_loop_run(string name, int bundles, int body, bit walk, out
   longint to;
   int rows;
   int floor_rows;
-  int spacing = (bundles == 1) ? 2 : 1;
   longint expected;
   reset_core();
   load_program();
@@ -355,32 +357,33 @@ task automatic bounds_loop_run(string name, int bundles, int body, bit walk, out
   expected = spacing * (BOUNDS_LOOP_COUNT * bundles - 1);
   if (!walk)
     check(to - from == expected, $sformatf(
-          "%s: %0d cycles from the first to the last body bundle, expected %0d",
-          name,
-          to - from,
-          expected
-          ));
+          "%s: body spans %0d cycles, expected %0d", name, to - from, expected));
+endtask
+
+task automatic bounds_loop_case(int bundles, int syllable, bit chained);
+  string name = $sformatf(
+      "%0d-bundle %s body at syllable %0d", bundles, chained ? "chained" : "unchained", syllable
+  );
+  int body = asm_bounds_loop(bundles, syllable, chained);
+  int spacing = (chained && bundles == 1) ? 2 : 1;
+  longint plain;
+  longint walked;
+  bounds_loop_run(name, bundles, body, spacing, 0, plain);
+  bounds_loop_run(name, bundles, body, spacing, 1, walked);
+  $display("MEASURE bounds_ptcm_scrub_loop_cost %0d (%s)", walked - plain, name);
+  check(walked - plain <= walked / BOUNDS_STEAL_GAP + 1, $sformatf(
+        "%s: CYCLES %0d with the walk, %0d without", name, walked, plain));
 endtask
 
 task automatic test_bounds_ptcm_scrub_loop();
-  int syllables[3] = '{0, 2, 3};
   max_cycles = 4_000_000;
+  bounds_loop_case(1, 0, 1);
+  bounds_loop_case(1, 2, 1);
+  bounds_loop_case(1, 3, 1);
+  bounds_loop_case(1, 0, 0);
+  bounds_loop_case(1, 3, 0);
   /* verilator unroll_disable */
-  for (int bundles = 1; bundles <= 4; bundles++) begin
-    /* verilator unroll_disable */
-    for (int i = 0; i < ((bundles == 1) ? 3 : 1); i++) begin
-      string name = $sformatf("%0d-bundle body at syllable %0d", bundles, syllables[i]);
-      int body = asm_bounds_loop(bundles, syllables[i]);
-      longint plain;
-      longint walked;
-      bounds_loop_run(name, bundles, body, 0, plain);
-      bounds_loop_run(name, bundles, body, 1, walked);
-      $display("MEASURE bounds_ptcm_scrub_loop_cost_%0d_%0d %0d", bundles, syllables[i],
-               walked - plain);
-      check(walked - plain <= plain / BOUNDS_GRANT_GAP, $sformatf(
-            "%s: CYCLES %0d with the walk, %0d without", name, walked, plain));
-    end
-  end
+  for (int bundles = 2; bundles <= 4; bundles++) bounds_loop_case(bundles, 0, 1);
 endtask
 
 // DISPATCH
