@@ -740,8 +740,7 @@ At INTERVAL 0 without DMA and upsets the program walk therefore reads at least
 one word in every 66 cycles, and a pass takes at most 270,336 cycles (4.2 ms at
 64 MHz). Most of the time it is much faster, because it reads any line bank
 that fetch leaves idle at once. The walk takes a line bank away from fetch at
-most once in 64 cycles, and a slot from a DMA beat that has not lost at most
-once in 16. Such a read can cost a one-bundle loop one cycle, and a taken
+most once in 64 cycles, and a slot from DMA at most once in 16. Such a read can cost a one-bundle loop one cycle, and a taken
 transfer whose own two-line read it takes costs three cycles instead of two.
 With PEN clear the walk never delays fetch or DMA.
 

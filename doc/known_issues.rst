@@ -90,10 +90,6 @@ Tests that fail are listed here and in ``dv/tests/known_fail.list``.
   specification gives one repair, and so one event and one replay, per word.
   Fetch keeps one corrected word, and the younger word replaces it before the
   older bundle replays (see the weakness below).
-- ``bounds_ptcm_scrub_loop``. The program TCM walk does not move while the
-  core runs a hardware loop whose body lies in one line, because fetch reads
-  that line in every cycle and the walk has the lowest rank (see the weakness
-  below).
 
 Weaknesses found
 ----------------
@@ -102,12 +98,12 @@ Weaknesses found
   bank held by a read-modify-write) is no longer hit, because the bank
   decision is made a cycle ahead and keeps the core off a held bank. It is
   reported as missed by ``make coverage`` (528 of 529 bins).
-- The program TCM scrubber walk makes almost no progress while the core runs
-  a short loop, because fetch now reads ahead from its own state, refetches
-  the loop lines with two-line reads, and the scrubber has the lowest rank on
-  the line banks. ``timing_ptcm_hold`` found the walk still at word 4 at the
-  detection cycle, where it was at word 88 before the redesign, and now starts
-  the walk 200 cycles before the core runs. The data TCM walk is not affected.
+- With the program scrubber walk on, a loop that keeps the walk's line bank
+  busy in every cycle (a one-bundle body, or a branch in every bundle) loses
+  one fetch read in 64 cycles to the walk. That read can cost the loop one
+  cycle, or a taken transfer one cycle more than its two. A loop buffer that
+  issues such a body from the fetch buffer, without reading the program TCM
+  again, would remove the cost. It is not built.
 - The data TCM grant flops of the drain, repair, rewrite, fix and injection
   are not voted. Each of them backs off a bank that the E1 access or a held
   write is using, so one upset can delay a requester but cannot put two on a
