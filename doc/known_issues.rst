@@ -87,10 +87,6 @@ Tests that fail are listed here and in ``dv/tests/known_fail.list``.
   word there. A correctable load adds up to 15 cycles and a correctable base
   register of the load up to 14, because the rewrite after the DMA read, the
   partial write and the scrubber's fix all rank above the replayed access.
-- ``bounds_ptcm_scrub_loop``. The program TCM walk does not move while the
-  core runs a hardware loop whose body lies in one line, because fetch reads
-  that line in every cycle and the walk has the lowest rank (see the weakness
-  below).
 
 Weaknesses found
 ----------------
@@ -99,12 +95,12 @@ Weaknesses found
   bank held by a read-modify-write) can no longer be hit, because the bank
   decision is made a cycle ahead and keeps the core off a held bank. It is
   waived with that reason in ``dv/coverage/ldsp_cover_bins.waive``.
-- The program TCM scrubber walk makes almost no progress while the core runs
-  a short loop, because fetch now reads ahead from its own state, refetches
-  the loop lines with two-line reads, and the scrubber has the lowest rank on
-  the line banks. ``timing_ptcm_hold`` found the walk still at word 4 at the
-  detection cycle, where it was at word 88 before the redesign, and now starts
-  the walk 200 cycles before the core runs. The data TCM walk is not affected.
+- With the program scrubber walk on, a loop that keeps the walk's line bank
+  busy in every cycle (a one-bundle body, or a branch in every bundle) loses
+  one fetch read in 64 cycles to the walk. That read can cost the loop one
+  cycle, or a taken transfer one cycle more than its two. A loop buffer that
+  issues such a body from the fetch buffer, without reading the program TCM
+  again, would remove the cost. It is not built.
 - The data TCM grant flops of the drain, repair, rewrite, fix and injection
   are not voted. Each of them backs off a bank that the E1 access or a held
   write is using, so one upset can delay a requester but cannot put two on a
