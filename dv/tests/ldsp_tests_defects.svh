@@ -143,7 +143,9 @@ endtask
 task automatic test_defects_rank_operand_ue();
   asm_prologue();
   void'(asm_b1(asm_add(11, 1, 2)));
+  asm_skip_next(8);
   void'(asm_b2(asm_addi(12, 3, 1), asm_vbcast(9, 4)));
+  asm_skip_next(4);
   void'(asm_b1(asm_vadd(10, 4, 5)));
   void'(asm_b1(asm_vadd(11, 6, 7)));
   asm_end();
@@ -266,6 +268,11 @@ task automatic test_defects_drop_uncorrectable_entry();
     lost.delete();
     reset_core();
     load_program();
+
+    // fresh words under the stores, so a dropped one keeps a value the program never writes
+    /* verilator unroll_disable */
+    for (int a = DEFECTS_STORE_BASE; a < DEFECTS_STORE_BASE + 4 * DEFECTS_STORES; a++)
+    iss_dmem[a] = 8'($urandom);
     load_data();
     /* verilator unroll_disable */
     for (int i = 0; i < DEFECTS_STORES; i++)
@@ -469,6 +476,8 @@ task automatic test_defects_apb_in_reset();
   iss_check_on = 1;
   apb_first_access(1'b1, LDSP_APB_CTRL, 32'h1, data, slverr);
   check(!slverr, "first-cycle write of CTRL.RUN answered PSLVERR");
+  repeat (20) if (halted) @(posedge clk);
+  check(!halted, "core did not start after the first-cycle CTRL.RUN");
   wait_until_halted(5000);
   settle();
   compare_state();
