@@ -160,7 +160,7 @@ module ldsp_decode (
   wire vm_known = vm_mul | vm_vrd | vm_aclr | vm_nop;
   wire [5:0] vm_shift = vm_syl[LDSP_VM_SHIFT_HI:LDSP_VM_SHIFT_LO];
 
-  wire vm_bad = !vm_known || (!vm_nop && vm_syl[6]) ||
+  wire vm_bad = !vm_known || vm_syl[6] ||
       ((vm_vrd || vm_aclr) && ((vm_syl[LDSP_VM_VA_HI:LDSP_VM_VA_LO] != 4'd0) ||
       vm_syl[LDSP_VM_CONJ])) || (vm_vrd && (vm_shift > LDSP_VM_SHIFT_MAX[5:0]));
 
