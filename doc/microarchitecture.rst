@@ -331,8 +331,8 @@ discarded on a squash.
   uncorrectable is dropped without a write, because its target is unknown.
 * One event per drained entry reports every error found in it (array STBUF,
   source DRAIN, the entry index), uncorrectable if any of its words is. The
-  syndrome is that of the address and mask word when it failed, and
-  otherwise that of the first failing data word. Data slots past the entry's
+  syndrome is that of the first failing word of the event's class, and the
+  address and mask word comes before the data words. Data slots past the entry's
   word count are not checked, because they are never written.
 * An injection (``ij_sb_fire``) flips bits of one stored word after any
   allocation of the same cycle. Field 9 is the address and mask word, fields

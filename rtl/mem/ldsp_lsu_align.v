@@ -103,24 +103,33 @@ module ldsp_lsu_align (
   assign scalar_o = scalar;
 
   // FIRST FAILING WORD
-  wire [BANKS-1:0] failing = (ce_i | ue_i) & used_i;
+  // An uncorrectable word is reported ahead of any correctable one. Both
+  // searches run side by side and the class picks between them.
+  wire [BANKS-1:0] failing_ue = ue_i & used_i;
+  wire [BANKS-1:0] failing_ce = ce_i & used_i;
   wire [LDSP_DBANK_IDX_W-1:0] first_bank = addr_i[5:2];
-  wire [2*BANKS-1:0] failing_twice = {failing, failing};
-  wire [BANKS-1:0] failing_order = failing_twice[{1'b0, first_bank}+:BANKS];
-  reg [LDSP_DBANK_IDX_W-1:0] first_slot;
+  wire [2*BANKS-1:0] ue_twice = {failing_ue, failing_ue};
+  wire [2*BANKS-1:0] ce_twice = {failing_ce, failing_ce};
+  wire [BANKS-1:0] ue_order = ue_twice[{1'b0, first_bank}+:BANKS];
+  wire [BANKS-1:0] ce_order = ce_twice[{1'b0, first_bank}+:BANKS];
+  reg [LDSP_DBANK_IDX_W-1:0] ue_slot;
+  reg [LDSP_DBANK_IDX_W-1:0] ce_slot;
 
   always @* begin
-    first_slot = {LDSP_DBANK_IDX_W{1'b0}};
+    ue_slot = {LDSP_DBANK_IDX_W{1'b0}};
+    ce_slot = {LDSP_DBANK_IDX_W{1'b0}};
     for (i = BANKS - 1; i >= 0; i = i - 1) begin
-      if (failing_order[i]) first_slot = i[LDSP_DBANK_IDX_W-1:0];
+      if (ue_order[i]) ue_slot = i[LDSP_DBANK_IDX_W-1:0];
+      if (ce_order[i]) ce_slot = i[LDSP_DBANK_IDX_W-1:0];
     end
   end
 
+  wire [LDSP_DBANK_IDX_W-1:0] first_slot = (|failing_ue) ? ue_slot : ce_slot;
   wire [LDSP_DBANK_IDX_W-1:0] failing_bank = first_bank + first_slot;
   wire [LDSP_DADDR_W-3:0] failing_word = addr_i[LDSP_DADDR_W-1:2] + {10'd0, first_slot};
 
-  assign ce_o = |(ce_i & used_i);
-  assign ue_o = |(ue_i & used_i);
+  assign ce_o = |failing_ce;
+  assign ue_o = |failing_ue;
   assign err_addr_o = {failing_word, 2'b00};
   assign err_syn_o = syn_i[failing_bank*CHK_W+:CHK_W];
 

@@ -385,21 +385,29 @@ module ldsp_stbuf (
   endgenerate
 
   // First failing word of the span
-  reg [LDSP_CHK32_W-1:0] data_syn;
+  // An uncorrectable word is reported ahead of a correctable one, so the
+  // syndrome agrees with the event's class.
+  reg [LDSP_CHK32_W-1:0] ue_syn;
+  reg [LDSP_CHK32_W-1:0] ce_syn;
 
   always @* begin
-    data_syn = {LDSP_CHK32_W{1'b0}};
+    ue_syn = {LDSP_CHK32_W{1'b0}};
+    ce_syn = {LDSP_CHK32_W{1'b0}};
     for (word = SLOTS - 1; word >= 0; word = word - 1) begin
-      if (word_ce[word] || word_ue[word]) data_syn = word_syn[word*LDSP_CHK32_W+:LDSP_CHK32_W];
+      if (word_ue[word]) ue_syn = word_syn[word*LDSP_CHK32_W+:LDSP_CHK32_W];
+      if (word_ce[word]) ce_syn = word_syn[word*LDSP_CHK32_W+:LDSP_CHK32_W];
     end
   end
+
+  wire [LDSP_CHK32_W-1:0] data_syn = (|word_ue) ? ue_syn : ce_syn;
 
   // DRAIN IN THIS CYCLE
   // The head drains only with the banks that it asked for in the cycle before,
   // because the grant was decided on them. An entry whose address cannot be
   // corrected is dropped without a write, and one event covers the whole
-  // entry, with the meta word's syndrome first.
-  reg [LDSP_DBANKS-1:0] asked_bank_q;
+  // entry. Its syndrome is that of the first word of the event's class, the
+  // meta word ahead of the data words.
+  reg  [ LDSP_DBANKS-1:0] asked_bank_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) asked_bank_q <= {LDSP_DBANKS{1'b0}};
@@ -414,7 +422,7 @@ module ldsp_stbuf (
   assign ls_drn_req = head_ready && !head_ue && head_bank_set == asked_bank_q;
   assign err_ev_o   = head_ready && (meta_error || data_error) && drained;
   assign err_ue_o   = head_ue || |word_ue;
-  assign err_syn_o  = meta_error ? head_syn : data_syn;
+  assign err_syn_o  = (head_ue || (head_ce && !(|word_ue))) ? head_syn : data_syn;
   assign err_idx_o  = head_index;
 
   // BANK MAPPING
