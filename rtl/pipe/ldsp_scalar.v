@@ -224,6 +224,7 @@ module ldsp_scalar (
   reg  [CtlW-1:0] ctl_e1;
   reg  [XLen-1:0] count_e1;  // loop count captured in R
   reg             sc_e1_par_q;
+  wire            sc_e1_par = sc_e1_par_q ^ par_flip_e1;
 
   reg             v_e2;
   reg  [CtlW-1:0] ctl_e2;
@@ -255,8 +256,10 @@ module ldsp_scalar (
       if (!ls_hold_e1) begin
         ctl_e1      <= ctl_r;
         sc_e1_par_q <= (^ctl_r) ^ v_e1_next;
+      end else if (cm_squash) begin
+        sc_e1_par_q <= ^ctl_e1;
       end else begin
-        sc_e1_par_q <= sc_e1_par_q ^ par_flip_e1 ^ v_e1 ^ v_e1_next;
+        sc_e1_par_q <= sc_e1_par ^ v_e1 ^ v_e1_next;
       end
     end
   end
@@ -322,8 +325,9 @@ module ldsp_scalar (
   wire v_e3_next = v_e2 && !cm_squash;
   wire v_c_next = v_e3 && !cm_squash;
 
-  // A cleared valid bit flips the parity with it. An injected E1 flip moves
-  // on only with its bundle, so the bubble left behind a hold stays clean.
+  // A cleared valid bit flips the parity with it. The bubble left behind a
+  // held E1 and every stage emptied by a squash take parity from their own
+  // fields instead, so one upset reaches C at most once.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       v_e2        <= 1'b0;
@@ -336,15 +340,18 @@ module ldsp_scalar (
       sc_e3_par_q <= 1'b0;
       sc_c_par_q  <= 1'b0;
     end else begin
-      v_e2        <= v_e2_next;
-      v_e3        <= v_e3_next;
-      v_c         <= v_c_next;
-      ctl_e2      <= ctl_e1;
-      ctl_e3      <= ctl_e2;
-      ctl_c       <= ctl_e3;
-      sc_e2_par_q <= sc_e1_par_q ^ (par_flip_e1 && !ls_hold_e1) ^ v_e1 ^ v_e2_next;
-      sc_e3_par_q <= sc_e2_par_q ^ par_flip_e2 ^ v_e2 ^ v_e3_next;
-      sc_c_par_q  <= sc_e3_par_q ^ par_flip_e3 ^ v_e3 ^ v_c_next;
+      v_e2   <= v_e2_next;
+      v_e3   <= v_e3_next;
+      v_c    <= v_c_next;
+      ctl_e2 <= ctl_e1;
+      ctl_e3 <= ctl_e2;
+      ctl_c  <= ctl_e3;
+      if (ls_hold_e1 || cm_squash) sc_e2_par_q <= ^ctl_e1;
+      else sc_e2_par_q <= sc_e1_par ^ v_e1 ^ v_e2_next;
+      if (cm_squash) sc_e3_par_q <= ^ctl_e2;
+      else sc_e3_par_q <= sc_e2_par_q ^ par_flip_e2 ^ v_e2 ^ v_e3_next;
+      if (cm_squash) sc_c_par_q <= ^ctl_e3;
+      else sc_c_par_q <= sc_e3_par_q ^ par_flip_e3 ^ v_e3 ^ v_c_next;
     end
   end
 
