@@ -91,11 +91,13 @@ module ldsp_lsu_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
     stbuf_head_ready |-> ##[0:DRAIN_BOUND] stbuf_drained);
 
+  // A waiting head whose address and mask word turns uncorrectable is dropped,
+  // and that alone withdraws the request before a grant.
   a_drain_request_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ls_drn_req && !dt_drn_gnt |=> ls_drn_req && $stable(
+    ls_drn_req && !dt_drn_gnt |=> stbuf_drop || (ls_drn_req && $stable(
       ls_drn_bank
-  ));
+  )));
 
   // ENTRY ERRORS
   // An entry error is reported once, by the drain that removes the entry.
