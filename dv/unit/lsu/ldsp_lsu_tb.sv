@@ -563,14 +563,17 @@ module ldsp_lsu_tb;
     iss_vop_e1[4*256+:256] = e1_op.data;
   end
 
-  // Expected data error of an access: first failing word in access order.
+  // Expected data error of an access: the first uncorrectable word in access
+  // order, else the first correctable one.
   function automatic void expect_derr(input op_t o, output bit ce, output bit ue,
                                       output logic [15:0] addr, output logic [6:0] syn);
     logic [31:0] a = op_addr(o);
     int size = op_bytes(o.op);
     int first = a >> 2;
     int last = (a + size - 1) >> 2;
-    bit found = 0;
+    int first_ce = -1;
+    int first_ue = -1;
+    int w_logged;
     ce   = 0;
     ue   = 0;
     addr = 0;
@@ -582,15 +585,15 @@ module ldsp_lsu_tb;
         int hi = w * 4 + 3 > a + size - 1 ? a + size - 1 - w * 4 : 3;
         used = !(lo == 0 && hi == 3);
       end
-      if (used && word_state[w] != 0) begin
-        if (word_state[w] == 1) ce = 1;
-        else ue = 1;
-        if (!found) begin
-          addr  = 16'(w * 4);
-          syn   = ref_syndrome(bd_read(w));
-          found = 1;
-        end
-      end
+      if (used && word_state[w] == 1 && first_ce < 0) first_ce = w;
+      if (used && word_state[w] > 1 && first_ue < 0) first_ue = w;
+    end
+    ce = first_ce >= 0;
+    ue = first_ue >= 0;
+    w_logged = ue ? first_ue : first_ce;
+    if (ce || ue) begin
+      addr = 16'(w_logged * 4);
+      syn  = ref_syndrome(bd_read(w_logged));
     end
   endfunction
 

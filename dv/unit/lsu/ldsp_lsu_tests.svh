@@ -217,6 +217,21 @@ task automatic test_errors();
   drain_all();
   if (expect_poison.size() != 0) fail("drain poison event missing");
 
+  // a correctable word ahead of an uncorrectable one in one vector load and in
+  // the two check reads of one vector store
+  inject_flip(32'h5600 >> 2, 4);
+  inject_flip(32'h5610 >> 2, 7);
+  inject_flip(32'h5610 >> 2, 8);
+  push(make_op(LDSP_LS_VLD, 32'h5602, '0));
+  inject_flip(32'h5640 >> 2, 4);
+  inject_flip(32'h5660 >> 2, 7);
+  inject_flip(32'h5660 >> 2, 8);
+  o = make_op(LDSP_LS_VST, 32'h5642, random_data());
+  o.force_commit = 1;
+  push(o);
+  drain_all();
+  if (expect_poison.size() != 0) fail("drain poison event missing");
+
   // a correctable word under a sub-word store is corrected by the merge
   word = 32'h5300 >> 2;
   inject_flip(word, 36);
@@ -448,8 +463,11 @@ task automatic check_repair(input int word, input bit expect_write, input logic 
   repeat (4) @(posedge clk);
   if (bank_writes[bank] - writes != int'(expect_write))
     fail($sformatf(
-         "repair of word %h: %0d writes, expected %0d", word * 4, bank_writes[bank] - writes,
-         expect_write));
+         "repair of word %h: %0d writes, expected %0d",
+         word * 4,
+         bank_writes[bank] - writes,
+         expect_write
+         ));
   if (bd_read(word) !== expect_code)
     fail($sformatf("repair of word %h left %h, expected %h", word * 4, bd_read(word), expect_code));
 endtask
@@ -625,7 +643,7 @@ endtask
 
 // TWO DRAINS IN A ROW, EACH POISONING TWO WORDS
 task automatic test_double_poison();
-  int events = poison_events;
+  int  events = poison_events;
   op_t o;
   drain_all();
   bubble_percent = 0;
@@ -663,7 +681,7 @@ task automatic test_straddle();
   if (bank_writes[0] + bank_writes[8] != writes) fail("trapped store wrote a partial word");
 
   // an upset after the check read: the drain poisons that word and merges the other
-  o = make_op(LDSP_LS_VST, 32'h5e42, random_data());
+  o  = make_op(LDSP_LS_VST, 32'h5e42, random_data());
   id = next_id;
   push(o);
   last = 32'h5e60 >> 2;
@@ -685,9 +703,9 @@ endtask
 task automatic inject_store(input logic [31:0] addr, input int field, input logic [38:0] mask,
                             input bit expect_ue, input bit dropped, input bit poisons);
   op_t o;
-  int entry;
-  int id = next_id;
-  int first = addr >> 2;
+  int  entry;
+  int  id = next_id;
+  int  first = addr >> 2;
   o = make_op(LDSP_LS_VST, addr, random_data());
   if (dropped) save_words(first, 9);
   push(o);
@@ -707,7 +725,7 @@ task automatic inject_store(input logic [31:0] addr, input int field, input logi
 endtask
 
 task automatic test_stbuf_inject();
-  int entry;
+  int  entry;
   op_t o;
   drain_all();
   bubble_percent = 0;
@@ -789,9 +807,10 @@ task automatic test_three_way();
     fail($sformatf("DMA, drain and scrubber granted in order %p", order));
   model[word*4+1] = o.data[7:0];
   if (bd_read(word) !== ref_encode(model_word(word)))
-    fail($sformatf("three-way word is %h, expected %h", bd_read(word), ref_encode(model_word(word))));
+    fail($sformatf("three-way word is %h, expected %h", bd_read(word), ref_encode(model_word(word))
+         ));
   word_state[word] = 0;
-  bubble_percent = 20;
+  bubble_percent   = 20;
 endtask
 
 // ERRORS AND REPAIR TRAFFIC BESIDE RANDOM ACCESSES
@@ -861,7 +880,7 @@ task automatic test_load_against_dma();
   drain_all();
   bubble_percent = 0;
   for (int i = 0; i < 24; i++)
-  dma_directed.push_back('{1, 13'((32'h9c00 >> 3) + i * 8), {$urandom, $urandom}, 8'h01});
+    dma_directed.push_back('{1, 13'((32'h9c00 >> 3) + i * 8), {$urandom, $urandom}, 8'h01});
   repeat (6) @(posedge clk);
   for (int i = 0; i < 4; i++) push(make_op(LDSP_LS_LW, 32'h5c80 + 32'(i) * 64, '0));
   while (pending.size() != 0 || r_v || e1_v) begin
@@ -872,7 +891,8 @@ task automatic test_load_against_dma();
   wait_dma_idle();
   drain_all();
   $display("load held %0d cycles at most by partial DMA writes", longest);
-  if (longest > 3) fail($sformatf("load held %0d cycles by a stream of partial DMA writes", longest));
+  if (longest > 3)
+    fail($sformatf("load held %0d cycles by a stream of partial DMA writes", longest));
   bubble_percent = 20;
 endtask
 
