@@ -39,8 +39,15 @@ module ldsp_apb_sva (
 
   // READY AND RESET
   // PREADY is low in reset and in the first cycle after it, and 1 from then on.
+  // The reset checks start one edge into the first reset, because simulation
+  // starts with rst_n already low and the flops take their reset values only at
+  // that edge.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   a_not_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !pready);
+  assert property (@(posedge clk) reset_seen && !rst_n |-> !pready);
 
   a_not_ready_after_release :
   assert property (@(posedge clk) rst_n && !$past(rst_n) |-> !pready);
@@ -49,7 +56,7 @@ module ldsp_apb_sva (
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> pready);
 
   a_nothing_accepted_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !apb_run_req && !apb_halt_req &&
+  assert property (@(posedge clk) reset_seen && !rst_n |-> !apb_run_req && !apb_halt_req &&
       apb_elog_clr == 3'd0 && apb_cnt_clr == 16'd0 && apb_boot == 15'd0 && apb_reg_we == 7'd0);
 
   a_register_write_needs_ready :

@@ -86,6 +86,7 @@ module ldsp_read_err (
   // Ports are searched in order and granules in order within a port.
   integer port;
   integer g;
+  integer read;
   reg [NVRD*GRAN-1:0] vcheck;
 
   always @* begin
@@ -104,9 +105,9 @@ module ldsp_read_err (
   always @* begin
     vread_ue = 6'd0;
     vread_ce = 6'd0;
-    for (k = NVRD * GRAN - 1; k >= 0; k = k - 1) begin
-      if (vfail_ue[k]) vread_ue = k[5:0];
-      if (vfail_ce[k]) vread_ce = k[5:0];
+    for (read = NVRD * GRAN - 1; read >= 0; read = read - 1) begin
+      if (vfail_ue[read]) vread_ue = read[5:0];
+      if (vfail_ce[read]) vread_ce = read[5:0];
     end
   end
 
