@@ -277,7 +277,8 @@ below keep one upset to at most one parity error at C:
   lost a bundle through an upset of the full flag, so the error is moved
   into ``dec_par_q`` and the next bundle in R refetches.
 * The bubble that enters E2 behind a held E1, and every stage flushed by a
-  squash, takes parity computed from its own fields rather than a copy.
+  squash, takes parity computed from its own fields rather than a copy. The
+  SB unit's stage registers follow the same rule.
 
 Forwarding by producer identity
 -------------------------------
