@@ -361,13 +361,12 @@ task automatic bounds_loop_run(string name, int bundles, int body, int spacing, 
 endtask
 
 task automatic bounds_loop_case(int bundles, int syllable, bit chained);
-  string name = $sformatf(
-      "%0d-bundle %s body at syllable %0d", bundles, chained ? "chained" : "unchained", syllable
-  );
+  string name = $sformatf("%0d-bundle chained body at syllable %0d", bundles, syllable);
   int body = asm_bounds_loop(bundles, syllable, chained);
   int spacing = (chained && bundles == 1) ? 2 : 1;
   longint plain;
   longint walked;
+  if (!chained) name = $sformatf("%0d-bundle unchained body at syllable %0d", bundles, syllable);
   bounds_loop_run(name, bundles, body, spacing, 0, plain);
   bounds_loop_run(name, bundles, body, spacing, 1, walked);
   $display("MEASURE bounds_ptcm_scrub_loop_cost %0d (%s)", walked - plain, name);
