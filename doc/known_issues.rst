@@ -82,9 +82,11 @@ Tests that fail are listed here and in ``dv/tests/known_fail.list``.
   the limit of 12 (see above).
 - ``bounds_dtcm_replay_traffic``. The same bound fails with one DMA read and
   one partial DMA write on the load's bank and the scrubber fixing another
-  word there. A correctable load adds up to 15 cycles and a correctable base
-  register of the load up to 14, because the rewrite after the DMA read, the
-  partial write and the scrubber's fix all rank above the replayed access.
+  word there. A correctable load adds up to 17 cycles with the DMA beats on
+  its word and 13 with them on another word of the bank, and a correctable
+  base register of the load adds up to 14, because the rewrite after the DMA
+  read, the partial write and the scrubber's fix all rank above the replayed
+  access.
 - ``bounds_ptcm_two_words``. Two correctable program words fetched one right
   after the other give three replays and three PTCM events, where the
   specification gives one repair, and so one event and one replay, per word.
