@@ -12,7 +12,9 @@ hold, squash, grant and issue decisions onto flops (bank decisions a cycle
 ahead, the registered store-buffer head, the buffer between D and R, the
 registered squash and replay, voted copies of the hold and squash), and
 DR-40 to DR-47 from a second review of the same plan, in which the reviewer
-worked the cases cycle by cycle and recomputed the budgets. The last
+worked the cases cycle by cycle and recomputed the budgets. DR-48 to DR-51
+came from the review of the plan that keeps the banks of a replayed access
+for it. The last
 column names the test or run that covers each one: a top-level test of
 ``dv/tests/ldsp_tests.list``, a unit testbench under ``dv/unit``, or a
 Murphi model, which also checks the rule that the fix replaced and finds the
@@ -479,3 +481,56 @@ failing case with it.
        its own cycle. The bank-word model bounds the wait of the core access
        and the drain at 9 cycles beside the DMA bound.
      - ``dr2_dma_starve``, ``model/ldsp_bankword.m``
+   * - DR-48
+     - A scalar register error in the base of ``lw r5, 0(r3)`` is taken to
+       leave the banks of the first pass unchanged. If the first pass formed
+       its address from the flipped value, it read another bank (or none,
+       after an address exception), and the bank of the replayed load is not
+       kept.
+     - high
+     - The scalar read ports pass the decoder's corrected word on, so the
+       first pass does read the right banks. The kept set no longer relies
+       on that: after a scalar register error, as after a fetch error, all 16
+       banks are kept.
+     - ``formal_ldsp_dtcm_arb_prove`` and ``formal_ldsp_dtcm_arb_upsets``
+       (requests outside the kept set are free),
+       ``bounds_dtcm_replay_traffic``, ``replay_srf``
+   * - DR-49
+     - After a fetch error the first pass checked no overlap. The replayed
+       load holds in E1 on an older committed store to its word, and the
+       reservation refuses that store's drain until the window ends, so the
+       load requests only after t + 7, outside the window.
+     - high
+     - The load-store unit registers that the access in E1 holds for an
+       older store or a full buffer (``ls_sb_wait_e1``). A drain ranks
+       directly below the core on the kept banks, also when urgent, so it
+       goes whenever the access does not ask for them. While the access
+       waits for stores a drain may also merge a partial word there, and the
+       count of the reservation stays at its first decision, so the access
+       has the whole reservation once it asks. The proofs let the core wait
+       for stores before it asks.
+     - ``formal_ldsp_dtcm_arb_prove``, ``formal_ldsp_dtcm_arb_upsets``,
+       ``dv/bind/ldsp_dtcm_sva.sv`` (drain denials), ``replay_fetch``
+   * - DR-50
+     - A vector load reads two words that were both correctable before the
+       load. If both were repaired in one replay, one after the other, the
+       second write would end at t + 8 and the load would read outside the
+       window.
+     - medium
+     - None needed. The load reports only the first failing word in bank
+       order, and one replay repairs only the word that its event names. The
+       replayed bundle finds the other word and replays again, with a
+       reservation of its own, so each replay adds at most 12 cycles and two
+       flagged words in one access add at most 24. A third flagged word
+       makes the bundle trap on its third replay.
+     - ``replay_second_upset``, ``formal_ldsp_dtcm_arb_upsets``
+   * - DR-51
+     - The reservation was given as decision cycles, while the ports show
+       grants, and the text left out the all-bank case of a scalar register
+       error.
+     - low
+     - The interface specification gives the refused grants, from six
+       cycles after the detection until the replayed access reads, and both
+       all-bank cases. The repair's first decision is t + 2 by design, and
+       the DMA wait bound rests on that.
+     - ``bounds_dtcm_replay_traffic``, ``dma_wait``

@@ -580,7 +580,17 @@ scrubber's fix, an injection, a DMA beat that lost the bank to the core access
 or a drain, the store drain when the buffer is full or its oldest committed
 entry has waited eight cycles (a promoted drain), the core access in E1, a DMA
 beat, the store drain, and the scrubber. While the core access waits, no
-requester below it starts a read-modify-write on its banks. The arbiter
+requester below it starts a read-modify-write on its banks. After a replay,
+the banks that the replayed bundle's access reads (every bank when the
+replayed error is in a fetched word or a scalar register) are kept for that
+access. From six cycles after the detection until the cycle in which the
+access reads them, and at most for four cycles after it first asks for
+them, no partial-word drain, rewrite, scrubber fix, injection or DMA beat
+that has waited fewer than eight cycles is granted one of them. A full-word
+drain or a DMA beat that has waited eight cycles is granted one only when
+the access does not ask for it. While the access waits in E1 for an older
+store to drain, a partial-word drain is granted one on the same terms. The
+arbiter
 decides each grant in the cycle before the access, so requests meet in that
 cycle, and a DMA beat or scrubber read presented too late for it takes only a
 bank left idle. The outcomes seen at the ports follow.
@@ -689,9 +699,11 @@ writes TREC with UE clear. From the detection of a replay until the replayed
 bundle commits or traps, halt requests and interrupts wait. Without new upsets
 a replayed bundle reaches commit nine cycles after the detection, or ten when
 a read-modify-write granted in the cycle before the detection still holds a
-program TCM line bank, plus any cycles its memory access is held in E1 by
-other requesters, so a single correctable error adds at most 12 cycles to a
-run.
+program TCM line bank. A data TCM access of the replayed bundle can read up
+to two cycles late, behind the repair of its word or a read-modify-write
+granted before it asked for its banks (see Requests that meet), and the
+replayed bundle then commits at most 12 cycles after the detection, so a
+single correctable error adds at most 12 cycles to a run.
 
 Store-buffer entries are not replayed. A correctable error in an entry's
 data, address or masks is corrected as the entry drains and logged (array

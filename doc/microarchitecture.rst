@@ -497,6 +497,55 @@ A promoted or aged beat keeps its banks reserved while it waits. Repairs,
 injections and scrubber reads use one bank each, so several of them can be
 granted in one cycle on different banks.
 
+After a replay the arbiter keeps the banks of the replayed access for it. C
+registers the bank set with the replay decision (``cm_rep_bank``): the banks
+that the bundle's access read in E1 (``ls_read_c``), or all 16 when the
+first-ranked error is in a fetched word or a scalar register. Decode passes
+a bundle with a fetch error on with its slots empty, and a scalar register
+can be the base or index of the access. The other read errors do not touch
+the address, so the replayed access reads exactly the banks registered.
+With t the replay decision, the replayed bundle is in R at t + 5, or t + 6
+when its fetch waits. In the decisions of t + 5 to t + 8 the kept
+banks are refused to every requester other than a hold in progress, the
+sequencer's repair, the core, a full-word drain and an aged DMA beat. A
+drain ranks directly below the core there even when urgent, and an aged
+beat gives way only to a core request for one of its kept banks, while it
+keeps its other bank. On the kept banks the replayed access therefore ranks
+just below the repair in every decision in which it asks for them. A
+replayed access whose first pass read no banks (after a fetch error) can
+hold in E1 for an older store. While it does (``ls_sb_wait_e1``, a flop of
+the load-store unit) a drain may also merge a partial word on the kept banks,
+and the count stays at t + 5, so the access has the whole reservation once
+it asks. The
+decision that grants the core access ends the reservation early.
+Keeping the banks before t + 5 would not help the replayed access. A
+read-modify-write granted up to t + 5 has written by t + 7, and the repair,
+whose first decision is t + 2 at the second rank, waits only for a write
+granted in t + 1 or t + 2, so it writes by t + 7 as well. A replayed access
+in R at t + 5 therefore reads by t + 8. One in R at t + 6 can still find an
+aged partial DMA write granted in t + 6 and then reads by t + 9.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Register in ``ldsp_dtcm``
+     - Content
+   * - ``replay_step_q``
+     - cycles since ``cm_replay``, 1 in t + 2 up to 7 in t + 8, then 0,
+       held at 4 while the access in E1 waits for older stores
+   * - ``replay_bank_q``
+     - ``cm_rep_bank`` taken in the ``cm_replay`` cycle
+   * - ``replay_keep_q``
+     - the kept banks seen by the decisions of this cycle, loaded in t + 4,
+       cleared by a core grant or after t + 8
+   * - ``replay_kept_q``
+     - ``replay_keep_q`` of the cycle before, which keeps a late DMA beat off
+       the banks in the grant cycles
+   * - ``drn_kept_q``
+     - the kept banks in which a drain may not merge a partial word in this
+       cycle, empty while the access waits for older stores
+
 A repair or an injection reads the word in the cycle of its grant, holds the
 bank for the next two cycles and writes in the second of them. A repair
 writes ``{check, data}`` as corrected by the decoder, and only when that read
@@ -520,9 +569,14 @@ busy:
 Every correctable word found by a DMA read or the scrubber is therefore
 rewritten, and no slot ever holds two words. A DMA read held off this way
 does not reserve its banks, even when aged, so the slot's repair can take
-them first. After eight cycles of waiting a beat ranks below only a hold in
-progress (two cycles) and the sequencer's repair (three cycles), which keeps
-every wait within 16 cycles.
+them first. After nine refusals a beat ranks below only a hold in progress
+(two cycles), the sequencer's repair (three cycles) and the decisions in
+which a replayed access asks for its kept banks (at most three). The repair
+and those decisions belong to one replay and overlap on the repair's bank.
+The longest wait is therefore 15 refusals, for a beat on the repair's bank
+that ages in t + 2 behind a write granted in t + 2: the repair is granted in
+t + 5, the replayed access reads in t + 8 and the beat is granted in t + 9. A
+beat on another kept bank waits at most 14.
 
 Every read-modify-write that merges new bytes reports each word it finds
 correctable or poisons, in four event slots per cycle (``dt_rmw_ev[3:0]``).
@@ -552,6 +606,17 @@ request is held until its grant.
    * - ``dt_rp_gnt``
      - 1
      - repair granted, the word is written two cycles later if correctable
+   * - ``cm_replay``, ``cm_rep_bank``
+     - 1, 16
+     - replay request from commit's voted flop, and the banks to keep for the
+       replayed access, registered with the replay decision
+   * - ``ls_read_c``
+     - 16
+     - banks read in E1 by the access now in C, to commit
+   * - ``ls_sb_wait_e1``
+     - 1
+     - the access in E1 reads banks and holds for an older store or a full
+       buffer, registered
    * - ``ij_dt_req``, ``ij_dt_bank``, ``ij_dt_row``, ``ij_dt_mask``
      - 1, 4, 10, 39
      - injection request, mask bits 38:32 flip the check bits
@@ -883,7 +948,7 @@ split a bundle between units.
      - commit, bound checkers
      - ``u_squash_commit``
    * - ``cm_replay``
-     - fetch, program TCM, repair, error control
+     - fetch, program TCM, data TCM, repair, error control
      - ``u_replay``
 
 Replay and repair
@@ -910,7 +975,8 @@ repairing the word and fetching the bundle again.
   of the bank arbiter. The bank reads the word, holds itself, and two cycles
   after the grant writes the corrected word if the read was correctable. A
   load of the replayed bundle reaches E1 at t + 6 and holds while the bank
-  is held, so it always reads the repaired word.
+  is held, so it always reads the repaired word. From t + 5 the banks of the
+  replayed access are kept for it (see Bank and port arbitration).
 * Program TCM (from t + 2): the repair of a fetched word ranks below the
   replay's redirect fetch and starts once that fetch has been granted. The
   fetch unit decodes the code words of every bundle that D takes and keeps
@@ -1005,13 +1071,11 @@ in between is kept.
 Replay progress is bounded. Without new upsets the replayed bundle commits
 at t + 9 + F + H, where F (0 or 1) is the cycle the replay fetch waits for a
 program TCM read-modify-write granted in the cycle before the squash, and H
-counts the cycles its memory access holds in E1 (``replay_ptcm_dma`` measures
-10 in ``make test``, every other replay test 9). If the repair cannot clear
-the error, the bundle replays once more and traps on the third error, so the
-hold ends at most 20 + H1 + H2 cycles after the first detection. With the
-longest E1 wait of the bank word model (9 cycles) that is 38 cycles. A
-refetch for a parity or PC error in between adds nine cycles, and it needs a
-new upset.
+counts the cycles its data TCM access holds in E1. The kept banks give
+H <= 2, so the bundle commits by t + 12. If the repair cannot clear the
+error, the bundle replays once more and traps on the third error, so the
+hold ends at most 24 cycles after the first detection. A refetch for a
+parity or PC error in between adds nine cycles, and it needs a new upset.
 
 The committed control words report up to two failing words per cycle to error
 control, the lowest uncorrectable one first and then the lowest remaining
@@ -1140,7 +1204,8 @@ the program word the scrubber, fetch and replay fetch, with up to two
 single-bit upsets at any time. The program word is still arbitrated in the
 cycle of its access. To finish within five minutes the model leaves out the
 data TCM scrubber, squashes other than the replay or trap of a failed core
-read, more than one store-buffer entry and injections, and it promotes a
+read, more than one store-buffer entry, injections, the aged DMA rank and
+the banks kept for a replayed access, and it promotes a
 drain and makes a program TCM beat overdue after 2 cycles instead of 8. On
 the data word a wait counts the decisions a requester loses, and its access
 follows a cycle after the decision that grants it. With those sizes the

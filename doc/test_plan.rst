@@ -2079,8 +2079,10 @@ SRAM macro outputs, and covers that show each bound is reached.
      - at most one requester per bank and cycle, every bank works for exactly
        the granted requesters and the read-modify-write writes, the core
        access and the drain get each of their banks at the row they asked
-       for or none, a held bank goes to nobody else, and no DMA beat waits
-       16 cycles. With ``ldsp_dtcm_ahead_prop``, every core and drain grant
+       for or none, a held bank goes to nobody else, no DMA beat waits 16
+       cycles, and a core request inside the banks kept for a replay never
+       loses three decisions in a row. With
+       ``ldsp_dtcm_ahead_prop``, every core and drain grant
        comes from the decision of the cycle before (the core with the bank
        set R asked for, the drain with the banks of the head it saw), a DMA
        beat that won the decision is granted in the next cycle, and every
@@ -2091,11 +2093,18 @@ SRAM macro outputs, and covers that show each bound is reached.
        shows a core request in E1 only for an access that was granted its
        banks from R in the cycle before, with that bank set. The scrubber's
        position moves only on its grant, and its request may drop at any
-       time. Without upsets no read
+       time. Replays (``cm_replay`` with a free bank set) come at least 9
+       cycles apart, the core asks for no bank from ``cm_replay`` for four
+       cycles, and a core request that loses while banks are kept is asked
+       again with the same banks. The flag of an access waiting for older
+       stores is free after a cycle without a core request, and a granted
+       drain shows the partial words it was decided with. Without upsets no
+       read
        finds a correctable word and nothing asks for a repair or an
        injection. The ``upsets`` task adds correctable reads and repairs and
        injections, each held until granted and at least 8 cycles after the
-       last of its kind.
+       last of its kind, and a repair is asked for only in the cycle after
+       ``cm_replay``.
    * - Program TCM arbiter (``ldsp_ptcm_arb_prop``)
      - at most one user per line bank and cycle, each bank busy exactly for
        its grants, a two-line read gets both banks at its two rows and

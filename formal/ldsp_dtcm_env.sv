@@ -5,6 +5,7 @@ module ldsp_dtcm_env (
     input logic         ls_core_req_r,
     input logic [ 15:0] ls_core_bank_r,
     input logic         ls_core_req_e1,
+    input logic         ls_sb_wait_e1,
     input logic [ 15:0] ls_core_bank_e1,
     input logic [159:0] ls_core_row_e1,
     input logic         ls_drn_next_req,
@@ -31,7 +32,9 @@ module ldsp_dtcm_env (
     input logic [ 38:0] ij_dt_mask,
     input logic         scr_dt_req,
     input logic [  3:0] scr_dt_bank,
-    input logic [  9:0] scr_dt_row
+    input logic [  9:0] scr_dt_row,
+    input logic         cm_replay,
+    input logic [ 15:0] cm_rep_bank
 );
 
   logic         dt_core_win_r;
@@ -82,6 +85,20 @@ module ldsp_dtcm_env (
     if (started_q && ls_core_req_e1) assume (core_win_q && ls_core_bank_e1 == core_bank_q);
   end
 
+  // The drain of a cycle is the head that was asked for in the cycle before,
+  // with the same partial words.
+  logic [15:0] drn_bank_q;
+  logic [15:0] drn_part_q;
+
+  always_ff @(posedge clk) begin
+    drn_bank_q <= ls_drn_next_bank;
+    drn_part_q <= ls_drn_next_part;
+  end
+
+  always_comb begin
+    if (started_q && ls_drn_req && ls_drn_bank == drn_bank_q) assume (ls_drn_part == drn_part_q);
+  end
+
   // A DMA beat stays until granted. The specification's bound holds under
   // core traffic without upsets: no read finds a correctable word, and no
   // repair or injection is asked for. With UPSETS a repair follows a replay
@@ -115,6 +132,40 @@ module ldsp_dtcm_env (
     if (scr_live_q && rst_n && !scr_gnt_q) assume ({scr_dt_bank, scr_dt_row} == scr_pos_q);
   end
 
+  // REPLAYS
+  // Replays come nine or more cycles apart. The squash empties R and E1, so
+  // the core asks for no bank in the four cycles from cm_replay. After that
+  // the core may ask late or not at all, because the replayed access may
+  // wait for an older store, and for banks outside the kept set. An access
+  // that has asked and lost holds in E1 and asks again with the same banks,
+  // since no squash comes before the replayed bundle reaches C. A data TCM
+  // repair follows cm_replay in the next cycle or not at all.
+  logic [3:0] replay_step_q;  // cycles since cm_replay, saturating
+  logic       core_lost_q;
+  logic       core_req_q;
+
+  always_ff @(posedge clk) begin
+    if (!started_q || !rst_n) replay_step_q <= 4'd15;
+    else if (cm_replay) replay_step_q <= 4'd1;
+    else if (replay_step_q != 4'd15) replay_step_q <= replay_step_q + 4'd1;
+    core_lost_q <= rst_n && ls_core_req_r && !dt_core_win_r;
+    core_req_q  <= rst_n && ls_core_req_r;
+  end
+
+  wire replay_empty = cm_replay || (replay_step_q >= 4'd1 && replay_step_q <= 4'd3);
+
+  // An access that waits for older stores did not ask in the cycle before,
+  // and one that asked and lost asks again.
+  always_comb begin
+    if (started_q && rst_n) begin
+      if (cm_replay) assume (replay_step_q >= 4'd9);
+      if (replay_empty) assume (!ls_core_req_r);
+      if (core_lost_q && u_dtcm.replay_kept_q != 16'd0)
+        assume (ls_core_req_r && ls_core_bank_r == core_bank_q);
+      if (ls_sb_wait_e1) assume (!core_req_q);
+    end
+  end
+
 `ifdef UPSETS
   ldsp_request_rule #(
       .W  (14),
@@ -127,6 +178,10 @@ module ldsp_dtcm_env (
       .gnt    (dt_rp_gnt),
       .payload({rp_dt_bank, rp_dt_row})
   );
+
+  always_comb begin
+    if (started_q && rst_n && rp_dt_req && !u_repair_rule.pending_q) assume (replay_step_q == 4'd1);
+  end
 
   ldsp_request_rule #(
       .W  (53),
@@ -150,5 +205,11 @@ module ldsp_dtcm_env (
   // shows the longest wait the arbiter really gives.
   c_longest_dma_wait :
   cover property (@(posedge clk) disable iff (!rst_n) u_dtcm.u_dtcm_arb_prop.dma_wait_q == 5'd3);
+
+  // A replayed access that loses twice, to the repair or to a write started
+  // before it asked, still wins the third decision.
+  c_replay_third_decision :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    u_dtcm.u_dtcm_arb_prop.kept_lost_q == 2'd2 && u_dtcm.u_dtcm_arb_prop.kept_ask && dt_core_win_r);
 
 endmodule

@@ -5,7 +5,7 @@
 -- the core has one access in R and one in E1 against a store buffer of one
 -- entry. To finish in five minutes it leaves out the data TCM scrubber,
 -- squashes other than those of a failed core read, more than one store-buffer
--- entry and more than two upsets per run. It promotes a drain and makes a program TCM beat overdue after 2
+-- entry, more than two upsets per run and the banks kept for a replayed access. It promotes a drain and makes a program TCM beat overdue after 2
 -- cycles against 8 in the design, so its wait bounds hold for those sizes only.
 
 const

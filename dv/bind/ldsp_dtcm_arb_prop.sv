@@ -2,6 +2,10 @@
 module ldsp_dtcm_arb_prop (
     input logic         clk,
     input logic         rst_n,
+    input logic         ls_core_req_r,
+    input logic [ 15:0] ls_core_bank_r,
+    input logic         dt_core_win_r,
+    input logic [ 15:0] replay_keep,      // banks kept for a replayed access
     input logic         ls_core_req_e1,
     input logic [ 15:0] ls_core_bank_e1,
     input logic [159:0] ls_core_row_e1,
@@ -90,6 +94,21 @@ module ldsp_dtcm_arb_prop (
   p_hold_writes_last :
   assert property (@(posedge clk) disable iff (!rst_n) (rmw_write & ~rmw_hold) == 16'd0);
 
+  // REPLAYED ACCESS
+  // A core request inside the kept banks loses at most two decisions in a row.
+  wire kept_ask = replay_keep != 16'd0 && ls_core_req_r && (ls_core_bank_r & ~replay_keep) == 16'd0;
+  logic [1:0] kept_lost_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) kept_lost_q <= 2'd0;
+    else if (kept_ask && !dt_core_win_r && kept_lost_q != 2'd3) kept_lost_q <= kept_lost_q + 2'd1;
+    else if (!kept_ask || dt_core_win_r) kept_lost_q <= 2'd0;
+  end
+
+  p_replay_access_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(kept_ask && kept_lost_q == 2'd2) || dt_core_win_r);
+
   // DMA WAIT BOUND
   p_dma_wait_bound :
   assert property (@(posedge clk) disable iff (!rst_n) dma_wait_q < 5'(WaitLimit));
@@ -99,6 +118,10 @@ endmodule
 bind ldsp_dtcm ldsp_dtcm_arb_prop u_dtcm_arb_prop (
     .clk(clk),
     .rst_n(rst_n),
+    .ls_core_req_r(ls_core_req_r),
+    .ls_core_bank_r(ls_core_bank_r),
+    .dt_core_win_r(dt_core_win_r),
+    .replay_keep(replay_keep_q),
     .ls_core_req_e1(ls_core_req_e1),
     .ls_core_bank_e1(ls_core_bank_e1),
     .ls_core_row_e1(ls_core_row_e1),

@@ -47,6 +47,7 @@ module ldsp_dtcm_sva (
     input logic [15:0] sfix_set,
     input logic [15:0] rmw_hold,
     input logic [15:0] rmw_hold_next,
+    input logic [15:0] replay_keep,
     input logic [15:0] rmw_write,
     input logic [15:0] bank_en
 );
@@ -151,7 +152,7 @@ module ldsp_dtcm_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
     ls_drn_next_req && !drn_win_any |->
       ((ls_drn_next_bank & (rmw_hold_next | fix_claim | ij_claim | core_claim |
-                            (dma_win_any ? dma_mask : 16'd0) | dma_reserved)) |
+                            (dma_win_any ? dma_mask : 16'd0) | dma_reserved | replay_keep)) |
        (ls_drn_next_part & core_waiting)) != 16'd0);
 
   // A waiting core access sees no new read-modify-write from below it on its banks.
@@ -166,10 +167,10 @@ module ldsp_dtcm_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
     (dfix_set & dfix_v & ~dfix_gnt_q & ~dfix_same_row) == 16'd0);
 
-  // A slot waits at most a hold and a repair for its bank.
+  // A slot waits at most a hold, a repair and the banks kept for a replay.
   a_dma_slot_served :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (dfix_v != 16'd0) |-> ##[0:8] (dfix_gnt_q != 16'd0));
+    (dfix_v != 16'd0) |-> ##[0:11] (dfix_gnt_q != 16'd0));
 
   a_scrub_slot_not_overwritten :
   assert property (@(posedge clk) disable iff (!rst_n) (sfix_set & sfix_v) == 16'd0);
@@ -188,12 +189,14 @@ module ldsp_dtcm_sva (
 
   a_dma_aged_wins :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dma_aged && (dma_mask & (rmw_hold_next | rep_claim)) == 16'd0 |-> dma_win_any);
+    dma_aged && (dma_mask & (rmw_hold_next | rep_claim)) == 16'd0 &&
+      (core_claim & dma_mask & replay_keep) == 16'd0 |-> dma_win_any);
 
-  // A waiting retry keeps its banks, so no lower requester can start an RMW there.
+  // A waiting retry keeps its banks, so no lower requester can start an RMW
+  // there. Only a core access takes the banks kept for a replay from an aged beat.
   a_dma_retry_reserves :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dma_retry || dma_aged |-> ((core_claim | drn_claim) & dma_mask) == 16'd0);
+    dma_retry || dma_aged |-> (((core_claim & ~replay_keep) | drn_claim) & dma_mask) == 16'd0);
 
   a_scrub_leaves_dma_banks :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -325,6 +328,7 @@ bind ldsp_dtcm ldsp_dtcm_sva u_dtcm_sva (
     .sfix_set(sfix_set),
     .rmw_hold(rmw_hold),
     .rmw_hold_next(rmw_hold_next),
+    .replay_keep(replay_keep_q),
     .rmw_write({
       g_bank[15].u_bank.rmw_write,
       g_bank[14].u_bank.rmw_write,

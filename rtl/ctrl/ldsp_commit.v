@@ -56,6 +56,7 @@ module ldsp_commit (
     input wire         ls_derr_ue_c,
     input wire [ 15:0] ls_derr_addr_c,
     input wire [  6:0] ls_derr_syn_c,
+    input wire [ 15:0] ls_read_c,
     input wire         ls_ld_we_c,
     input wire [  4:0] ls_ld_idx_c,
     input wire [ 31:0] ls_ld_data_c,
@@ -164,6 +165,7 @@ module ldsp_commit (
     output wire        cm_replay,
     output reg  [ 3:0] cm_rep_array,
     output reg  [31:0] cm_rep_addr,
+    output reg  [15:0] cm_rep_bank,
     output wire        cm_replay_hold,
 
     // COMMIT TRACE
@@ -751,13 +753,22 @@ module ldsp_commit (
   assign cm_ev_trap = take_exc && ecc_err;
 
   // REPLAY LOCATION
+  // A bundle with a fetch error went down the pipe with empty slots, and a
+  // scalar register may be the base or index of its access, so in both cases
+  // the data TCM keeps every bank for the replay. The other read errors leave
+  // the address alone, and the banks read in E1 are those of the replay.
+  wire [3:0] first_array = first_read[ErrW-2-:4];
+  wire any_bank = first_array == LDSP_ARR_PTCM || first_array == LDSP_ARR_SRF;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cm_rep_array <= 4'd0;
       cm_rep_addr  <= {XLen{1'b0}};
+      cm_rep_bank  <= 16'd0;
     end else if (take_replay) begin
-      cm_rep_array <= first_read[ErrW-2-:4];
+      cm_rep_array <= first_array;
       cm_rep_addr  <= first_read[8+:XLen];
+      cm_rep_bank  <= any_bank ? 16'hffff : ls_read_c;
     end
   end
 

@@ -8,6 +8,7 @@ module ldsp_dtcm (
     input  [ 15:0] ls_core_bank_r,
     output         dt_core_win_r,    // and is granted them
     input          ls_core_req_e1,
+    input          ls_sb_wait_e1,    // access in E1 waits for older stores
     input  [ 15:0] ls_core_bank_e1,
     input  [159:0] ls_core_row_e1,
     output         dt_core_gnt_e1,
@@ -66,7 +67,11 @@ module ldsp_dtcm (
     output       dt_scr_rsp,
     output       dt_scr_ce,
     output       dt_scr_ue,
-    output [6:0] dt_scr_syn
+    output [6:0] dt_scr_syn,
+
+    // REPLAY
+    input        cm_replay,
+    input [15:0] cm_rep_bank
 );
 
   `include "ldsp_params.vh"
@@ -80,6 +85,8 @@ module ldsp_dtcm (
   localparam integer PAIR_W = BANK_W - 1;
   localparam integer ADDR_W = LDSP_DADDR_W;
   localparam [3:0] AGE_LIMIT = 4'd8;  // DMA wait before it outranks the internal repairs
+  localparam [2:0] KEEP_FIRST = 3'd4;  // replayed access requests from this step
+  localparam [2:0] KEEP_LAST = 3'd7;
 
   integer i;
   integer bank;
@@ -130,6 +137,14 @@ module ldsp_dtcm (
   reg dma_lost_q;
   reg [3:0] dma_age_q;
 
+  // REPLAY RESERVATION
+  reg [2:0] replay_step_q;  // cycles since the replay request
+  reg [BANKS-1:0] replay_bank_q;
+  reg [BANKS-1:0] replay_keep_q;  // kept from the decisions of this cycle
+  reg [BANKS-1:0] replay_kept_q;  // kept from the grants of this cycle
+  reg [BANKS-1:0] drn_kept_q;  // kept from a partial drain in this cycle
+  wire dma_kept = |(dma_mask & replay_keep_q);
+
   // SLOT CONFLICTS
   // A DMA read waits while one of its banks has a rewrite pending, or a read
   // in flight, for another row, so a slot never has to hold two words. The
@@ -172,7 +187,9 @@ module ldsp_dtcm (
   // The E1 read follows the voted hold in the load-store unit, so no single
   // grant flop decides it. The other registered grants stand back from a bank
   // that the E1 read or a held write uses, and the drain also from the side
-  // grants. Only an upset in a grant flop can bring them together.
+  // grants. Only an upset in a grant flop can bring them together. A drain
+  // whose head shows a partial word on a kept bank that it did not show at
+  // the decision (an upset in the head registers) is not let through.
   wire [BANKS-1:0] core_now = ls_core_req_e1 ? ls_core_bank_e1 : {BANKS{1'b0}};
   wire [BANKS-1:0] side_block = core_now | rmw_hold;
   wire rep_ok = rep_gnt_q && rp_dt_req && !(|(rep_mask & side_block));
@@ -185,7 +202,8 @@ module ldsp_dtcm (
   assign dt_rp_gnt = rep_ok;
   assign dt_ij_gnt = ij_ok;
   assign dt_drn_gnt = drn_gnt_q && ls_drn_req && ls_drn_bank == drn_bank_q &&
-                      !(|(ls_drn_bank & (side_block | side_now)));
+                      !(|(ls_drn_bank & (side_block | side_now))) &&
+                      !(|(ls_drn_part & drn_kept_q));
   assign dt_core_gnt_e1 = ls_core_req_e1;
 
   // LATE ARRIVALS
@@ -194,12 +212,14 @@ module ldsp_dtcm (
   // banks idle, and one that appeared behind a granted beat was out of sight of
   // the decision, so no request that was seen loses to it and the port keeps
   // one beat per cycle. A late partial DMA write stays off the banks of a core
-  // access that lost the decision, and the scrubber off those of a DMA beat.
-  // Banks granted to an R access that then stayed in R count as busy too.
+  // access that lost the decision, a late beat off banks kept for a replay,
+  // and the scrubber off those of a DMA beat. Banks granted to an R access
+  // that then stayed in R count as busy too.
   wire [BANKS-1:0] busy_now = rmw_hold | core_now | core_claim_q | drn_bank_q | side_now;
 
   assign dt_dma_gnt = axi_dt_req && !(|(dma_mask & busy_now)) &&
-                      (dma_gnt_q || (!dma_read_blocked && !(|(dma_part_mask & core_reserved_q))));
+                      (dma_gnt_q || (!dma_read_blocked && !(|(dma_part_mask & core_reserved_q)) &&
+                                     !(|(dma_mask & replay_kept_q))));
   assign dt_scr_gnt = scr_dt_req && !scr_blocked &&
                       !(|(scr_mask & (busy_now | (axi_dt_req ? dma_mask : {BANKS{1'b0}}))));
 
@@ -220,37 +240,54 @@ module ldsp_dtcm (
   // below the replay repair. Both keep their banks reserved even when they
   // cannot be granted yet, to bound the wait. An aged read that waits for a
   // rewrite slot reserves nothing, so the slot's repair can go first.
+  // Banks kept for a replayed access are refused to every requester other
+  // than a hold, the repair, the core, a full-word drain and an aged beat,
+  // and a drain on them ranks below the core even when urgent, because the
+  // replayed access may be waiting for an older store to drain. While it
+  // waits, a drain may merge a partial word there too. An aged beat
+  // gives way there only to a core request for them, so its wait grows by at
+  // most the decisions that the replayed access asks for. While it gives way
+  // it keeps its other bank.
   wire [BANKS-1:0] taken_hold = rmw_hold_next;
   wire rep_win = rep_next && !(|(rep_mask & taken_hold));
   wire [BANKS-1:0] rep_claim = rep_win ? rep_mask : {BANKS{1'b0}};
   wire [BANKS-1:0] taken_fix = taken_hold | rep_claim;
+  wire dma_live = dma_next && !dma_kept;
   wire dma_aged = dma_next && dma_age_q == AGE_LIMIT && !dma_read_blocked;
-  wire dma_aged_win = dma_aged && !(|(dma_mask & taken_fix));
+  wire [BANKS-1:0] aged_kept = dma_aged ? dma_mask & replay_keep_q & ~taken_fix : {BANKS{1'b0}};
+  wire core_asks_kept = ls_core_req_r && |(ls_core_bank_r & aged_kept);
+  wire dma_aged_win = dma_aged && !(|(dma_mask & taken_fix)) && !core_asks_kept;
   wire [BANKS-1:0] taken_aged = taken_fix | (dma_aged ? dma_mask : {BANKS{1'b0}});
-  wire [BANKS-1:0] dfix_win = dfix_next & ~taken_aged;
-  wire [BANKS-1:0] sfix_win = sfix_next & ~taken_aged & ~dfix_win;
+  wire [BANKS-1:0] fix_free = ~taken_aged & ~replay_keep_q;
+  wire [BANKS-1:0] dfix_win = dfix_next & fix_free;
+  wire [BANKS-1:0] sfix_win = sfix_next & fix_free & ~dfix_win;
   wire [BANKS-1:0] taken_rep = taken_aged | dfix_win | sfix_win;
-  wire ij_win = ij_next && !(|(ij_mask & taken_rep));
+  wire ij_win = ij_next && !(|(ij_mask & (taken_rep | replay_keep_q)));
   wire [BANKS-1:0] taken_ij = taken_rep | (ij_win ? ij_mask : {BANKS{1'b0}});
-  wire dma_retry = dma_next && dma_lost_q && !dma_aged;
+  wire dma_retry = dma_live && dma_lost_q && !dma_aged;
   wire dma_retry_win = dma_retry && !dma_read_blocked && !(|(dma_mask & taken_ij));
   wire [BANKS-1:0] taken_retry = taken_ij | (dma_retry ? dma_mask : {BANKS{1'b0}});
-  wire drn_urgent_win = ls_drn_next_req && ls_drn_urgent && !(|(ls_drn_next_bank & taken_retry));
+  wire [BANKS-1:0] drn_keep = ls_sb_wait_e1 ? {BANKS{1'b0}} : replay_keep_q;
+  wire drn_kept = |(ls_drn_next_bank & replay_keep_q);
+  wire drn_part_kept = |(ls_drn_next_part & drn_keep);
+  wire drn_urgent_win = ls_drn_next_req && ls_drn_urgent && !drn_kept &&
+                        !(|(ls_drn_next_bank & taken_retry));
   wire [BANKS-1:0] taken_urgent = taken_retry | (drn_urgent_win ? ls_drn_next_bank : {BANKS{1'b0}});
 
   // The core request is formed late in R and ends at the grant and hold flops.
-  wire core_win = ls_core_req_r && !(|(ls_core_bank_r & taken_urgent));
+  // Kept banks that only an aged beat claims are free for it.
+  wire core_win = ls_core_req_r && !(|(ls_core_bank_r & taken_urgent & ~aged_kept));
   wire [BANKS-1:0] taken_core = taken_urgent | (core_win ? ls_core_bank_r : {BANKS{1'b0}});
 
   // While the core access waits, nothing below it starts a read-modify-write
   // on its banks, so a stream of partial writes cannot hold it off.
   wire [BANKS-1:0] core_reserved = ls_core_req_r && !core_win ? ls_core_bank_r : {BANKS{1'b0}};
-  wire dma_fresh = dma_next && !dma_lost_q && !dma_aged;
+  wire dma_fresh = dma_live && !dma_lost_q && !dma_aged;
   wire dma_win = dma_fresh && !dma_read_blocked && !(|(dma_mask & taken_core)) &&
                  !(|(dma_part_mask & core_reserved));
   wire [BANKS-1:0] taken_dma = taken_core | (dma_win ? dma_mask : {BANKS{1'b0}});
-  wire drn_win = ls_drn_next_req && !ls_drn_urgent && !(|(ls_drn_next_bank & taken_dma)) &&
-                 !(|(ls_drn_next_part & core_reserved));
+  wire drn_win = ls_drn_next_req && (!ls_drn_urgent || drn_kept) && !drn_part_kept &&
+                 !(|(ls_drn_next_bank & taken_dma)) && !(|(ls_drn_next_part & core_reserved));
   wire dma_win_any = dma_aged_win || dma_retry_win || dma_win;
   wire drn_win_any = drn_urgent_win || drn_win;
 
@@ -295,6 +332,41 @@ module ldsp_dtcm (
       dma_lost_q <= dma_next && !dma_win_any && (dma_lost_q || |(dma_mask & core_drain_owned));
       if (!dma_waiting) dma_age_q <= 4'd0;
       else if (dma_age_q != AGE_LIMIT) dma_age_q <= dma_age_q + 4'd1;
+    end
+  end
+
+  // REPLAY RESERVATION UPDATE
+  // The replayed bundle reaches R four cycles after cm_replay, or five when
+  // its fetch waits. Its banks are kept from the decision of that first cycle
+  // until the access wins them, and at most until KEEP_LAST, so a replay
+  // without a data access cannot keep them longer. Keeping them earlier would
+  // only lengthen the DMA wait, because a write started before then is done
+  // by the time the repair lets the access read. The last step covers an
+  // access that arrives late and finds an aged partial write granted in the
+  // cycle before it asked. While the access waits for older stores, the count
+  // stays at KEEP_FIRST, so it has the whole reservation once it asks.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_step_q <= 3'd0;
+      replay_bank_q <= {BANKS{1'b0}};
+      replay_keep_q <= {BANKS{1'b0}};
+      replay_kept_q <= {BANKS{1'b0}};
+      drn_kept_q <= {BANKS{1'b0}};
+    end else begin
+      replay_kept_q <= replay_keep_q;
+      drn_kept_q <= drn_keep;
+      if (cm_replay) begin
+        replay_step_q <= 3'd1;
+        replay_bank_q <= cm_rep_bank;
+        replay_keep_q <= {BANKS{1'b0}};
+      end else begin
+        if (replay_step_q >= KEEP_FIRST && ls_sb_wait_e1) replay_step_q <= KEEP_FIRST;
+        else if (replay_step_q == KEEP_LAST) replay_step_q <= 3'd0;
+        else if (replay_step_q != 3'd0) replay_step_q <= replay_step_q + 3'd1;
+        if (replay_step_q == KEEP_FIRST - 3'd1) replay_keep_q <= replay_bank_q;
+        else if ((replay_step_q == KEEP_LAST && !ls_sb_wait_e1) || core_win)
+          replay_keep_q <= {BANKS{1'b0}};
+      end
     end
   end
 

@@ -62,6 +62,7 @@ module ldsp_lsu (
     output [15:0] ls_derr_addr_c,
     output [ 6:0] ls_derr_syn_c,
     output        ls_par_err_c,
+    output [15:0] ls_read_c,
 
     // SLOT OCCUPANCY
     output ls_slot_v_e1,
@@ -80,6 +81,7 @@ module ldsp_lsu (
     output [ 15:0] ls_core_bank_r,
     input          dt_core_win_r,
     output         ls_core_req_e1,
+    output         ls_sb_wait_e1,
     output [ 15:0] ls_core_bank_e1,
     output [159:0] ls_core_row_e1,
     input          dt_core_gnt_e1,
@@ -425,6 +427,17 @@ module ldsp_lsu (
   assign ls_core_req_r  = next_read && !next_blocked && !cm_squash;
   assign ls_core_bank_r = hold_e1 ? ls_bank_set_e1 : read_r;
 
+  // The data TCM lets older stores drain on banks kept for a replay while the
+  // access waits for them.
+  reg ls_sb_wait_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ls_sb_wait_q <= 1'b0;
+    else ls_sb_wait_q <= next_v && next_read && next_blocked && !cm_squash;
+  end
+
+  assign ls_sb_wait_e1 = ls_sb_wait_q;
+
   // HOLD COPIES
   ldsp_tmr_reg u_hold_lsu (
       .clk  (clk),
@@ -730,6 +743,7 @@ module ldsp_lsu (
   reg [4:0] ls_ptr_idx_c_q;
   reg [XLEN-1:0] ls_ptr_data_c_q;
   reg [ADDR_W-1:0] ls_addr_c;
+  reg [BANKS-1:0] ls_read_c_q;
   reg [VLEN-1:0] ls_st_data_c_q;
   reg [XLEN-1:0] ls_scalar_c;
   reg [VLEN-1:0] ls_vector_c;
@@ -750,6 +764,7 @@ module ldsp_lsu (
       ls_ptr_we_c_q <= 1'b0;
       ls_derr_ce_c_q <= 1'b0;
       ls_derr_ue_c_q <= 1'b0;
+      ls_read_c_q <= {BANKS{1'b0}};
       ls_par_bad_c <= 1'b0;
       ls_op_c <= 4'd0;
       ls_rt_c <= 5'd0;
@@ -765,6 +780,7 @@ module ldsp_lsu (
       ls_ptr_we_c_q <= take_c && ls_ptr_we_e3_q;
       ls_derr_ce_c_q <= take_c && derr_ce_e3;
       ls_derr_ue_c_q <= take_c && derr_ue_e3;
+      ls_read_c_q <= take_c ? ls_read_e3 : {BANKS{1'b0}};
       ls_par_bad_c <= !cm_squash && (ls_par_bad_e3 || par_bad_e3);
     end
   end
@@ -801,6 +817,7 @@ module ldsp_lsu (
   assign ls_derr_ue_c = ls_derr_ue_c_q;
   assign ls_derr_addr_c = ls_derr_addr_c_q;
   assign ls_derr_syn_c = ls_derr_syn_c_q;
+  assign ls_read_c = ls_read_c_q;
 
   assign ls_st_v_c = done_c && is_store(ls_op_c);
   assign ls_st_addr_c = ls_addr_c;

@@ -297,6 +297,8 @@ module ldsp_core #(
   wire [  15:0] ls_derr_addr_c;
   wire [   6:0] ls_derr_syn_c;
   wire          ls_par_err_c;
+  wire          ls_sb_wait_e1;
+  wire [  15:0] ls_read_c;
   wire          ls_slot_v_e1;
   wire          ls_slot_v_e2;
   wire          ls_slot_v_e3;
@@ -405,6 +407,7 @@ module ldsp_core #(
   wire          cm_fatal_ev;
   wire          cm_replay;
   wire [   3:0] cm_rep_array;
+  wire [  15:0] cm_rep_bank;
   // The locations in use fit the low half.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [  31:0] cm_rep_addr;
@@ -1087,6 +1090,7 @@ module ldsp_core #(
       .ls_derr_addr_c   (ls_derr_addr_c),
       .ls_derr_syn_c    (ls_derr_syn_c),
       .ls_par_err_c     (ls_par_err_c),
+      .ls_read_c        (ls_read_c),
       .ls_slot_v_e1     (ls_slot_v_e1),
       .ls_slot_v_e2     (ls_slot_v_e2),
       .ls_slot_v_e3     (ls_slot_v_e3),
@@ -1099,6 +1103,7 @@ module ldsp_core #(
       .ls_core_bank_r   (ls_core_bank_r),
       .dt_core_win_r    (dt_core_win_r),
       .ls_core_req_e1   (ls_core_req_e1),
+      .ls_sb_wait_e1    (ls_sb_wait_e1),
       .ls_core_bank_e1  (ls_core_bank_e1),
       .ls_core_row_e1   (ls_core_row_e1),
       .dt_core_gnt_e1   (dt_core_gnt_e1),
@@ -1134,6 +1139,7 @@ module ldsp_core #(
       .ls_core_bank_r  (ls_core_bank_r),
       .dt_core_win_r   (dt_core_win_r),
       .ls_core_req_e1  (ls_core_req_e1),
+      .ls_sb_wait_e1   (ls_sb_wait_e1),
       .ls_core_bank_e1 (ls_core_bank_e1),
       .ls_core_row_e1  (ls_core_row_e1),
       .dt_core_gnt_e1  (dt_core_gnt_e1),
@@ -1180,7 +1186,9 @@ module ldsp_core #(
       .dt_scr_rsp      (dt_scr_rsp),
       .dt_scr_ce       (dt_scr_ce),
       .dt_scr_ue       (dt_scr_ue),
-      .dt_scr_syn      (dt_scr_syn)
+      .dt_scr_syn      (dt_scr_syn),
+      .cm_replay       (cm_replay),
+      .cm_rep_bank     (cm_rep_bank)
   );
 
   // REPAIR SEQUENCER
@@ -1256,6 +1264,7 @@ module ldsp_core #(
       .ls_derr_ue_c    (ls_derr_ue_c),
       .ls_derr_addr_c  (ls_derr_addr_c),
       .ls_derr_syn_c   (ls_derr_syn_c),
+      .ls_read_c       (ls_read_c),
       .ls_ld_we_c      (ls_ld_we_c),
       .ls_ld_idx_c     (ls_ld_idx_c),
       .ls_ld_data_c    (ls_ld_data_c),
@@ -1348,6 +1357,7 @@ module ldsp_core #(
       .cm_replay       (cm_replay),
       .cm_rep_array    (cm_rep_array),
       .cm_rep_addr     (cm_rep_addr),
+      .cm_rep_bank     (cm_rep_bank),
       .cm_replay_hold  (cm_replay_hold),
       .cm_trc_v        (cm_trc_v),
       .cm_trc_commit   (cm_trc_commit),

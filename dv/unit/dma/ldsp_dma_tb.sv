@@ -186,6 +186,7 @@ module ldsp_dma_tb;
       .ls_core_bank_r  (core_bank),
       .dt_core_win_r   (core_win),
       .ls_core_req_e1  (core_req_e1),
+      .ls_sb_wait_e1   (1'b0),
       .ls_core_bank_e1 (core_bank_e1),
       .ls_core_row_e1  (core_row),
       .dt_core_gnt_e1  (),
@@ -232,7 +233,9 @@ module ldsp_dma_tb;
       .dt_scr_rsp      (),
       .dt_scr_ce       (),
       .dt_scr_ue       (),
-      .dt_scr_syn      ()
+      .dt_scr_syn      (),
+      .cm_replay       (1'b0),
+      .cm_rep_bank     (16'd0)
   );
 
   int errors = 0;

@@ -77,6 +77,7 @@ module ldsp_lsu_tb;
   logic [  15:0] ls_drn_next_bank;
   logic [  15:0] ls_drn_next_part;
   logic          ls_core_req_e1;
+  logic          ls_sb_wait_e1;
   logic [  15:0] ls_core_bank_e1;
   logic [ 159:0] ls_core_row_e1;
   logic          dt_core_gnt_e1;
@@ -176,6 +177,10 @@ module ldsp_lsu_tb;
       .ls_derr_addr_c   (ls_derr_addr_c),
       .ls_derr_syn_c    (ls_derr_syn_c),
       .ls_par_err_c     (ls_par_err_c),
+      // Only commit uses the banks read in C.
+      /* verilator lint_off PINCONNECTEMPTY */
+      .ls_read_c        (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .ls_st_v_c        (ls_st_v_c),
       .ls_st_addr_c     (ls_st_addr_c),
       .ls_st_data_c     (ls_st_data_c),
@@ -184,6 +189,7 @@ module ldsp_lsu_tb;
       .ls_core_bank_r   (ls_core_bank_r),
       .dt_core_win_r    (dt_core_win_r),
       .ls_core_req_e1   (ls_core_req_e1),
+      .ls_sb_wait_e1    (ls_sb_wait_e1),
       .ls_core_bank_e1  (ls_core_bank_e1),
       .ls_core_row_e1   (ls_core_row_e1),
       .dt_core_gnt_e1   (dt_core_gnt_e1),
@@ -216,6 +222,7 @@ module ldsp_lsu_tb;
       .ls_core_bank_r  (ls_core_bank_r),
       .dt_core_win_r   (dt_core_win_r),
       .ls_core_req_e1  (ls_core_req_e1),
+      .ls_sb_wait_e1   (ls_sb_wait_e1),
       .ls_core_bank_e1 (ls_core_bank_e1),
       .ls_core_row_e1  (ls_core_row_e1),
       .dt_core_gnt_e1  (dt_core_gnt_e1),
@@ -262,7 +269,9 @@ module ldsp_lsu_tb;
       .dt_scr_rsp      (dt_scr_rsp),
       .dt_scr_ce       (dt_scr_ce),
       .dt_scr_ue       (dt_scr_ue),
-      .dt_scr_syn      (dt_scr_syn)
+      .dt_scr_syn      (dt_scr_syn),
+      .cm_replay       (1'b0),
+      .cm_rep_bank     (16'd0)
   );
 
   // ERROR COUNT
