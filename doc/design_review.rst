@@ -501,14 +501,15 @@ failing case with it.
        reservation refuses that store's drain until the window ends, so the
        load requests only after t + 7, outside the window.
      - high
-     - The load-store unit registers that the access in E1 holds for an
-       older store or a full buffer (``ls_sb_wait_e1``). A drain ranks
-       directly below the core on the kept banks, also when urgent, so it
-       goes whenever the access does not ask for them. While the access
-       waits for stores a drain may also merge a partial word there, and the
-       count of the reservation stays at its first decision, so the access
-       has the whole reservation once it asks. The proofs let the core wait
-       for stores before it asks.
+     - The reservation no longer refuses anyone. It only ranks a core
+       request inside the kept banks just below the repair, so every other
+       requester, drains included, gives way only in a decision in which
+       the replayed access asks for the bank. The load-store unit registers
+       that the access in E1 holds for an older store or a full buffer
+       (``ls_sb_wait_e1``), and while it does the count of the reservation
+       stays at its first decision, so the access has the whole reservation
+       after it asks. The proofs let the core wait for stores before it
+       asks.
      - ``formal_ldsp_dtcm_arb_prove``, ``formal_ldsp_dtcm_arb_upsets``,
        ``dv/bind/ldsp_dtcm_sva.sv`` (drain denials), ``replay_fetch``
    * - DR-50
@@ -529,8 +530,8 @@ failing case with it.
        grants, and the text left out the all-bank case of a scalar register
        error.
      - low
-     - The interface specification gives the refused grants, from six
-       cycles after the detection until the replayed access reads, and both
+     - The interface specification gives the reservation in the cycles of
+       the access, four cycles from six cycles after the detection, and both
        all-bank cases. The repair's first decision is t + 2 by design, and
        the DMA wait bound rests on that.
      - ``bounds_dtcm_replay_traffic``, ``dma_wait``

@@ -583,14 +583,11 @@ beat, the store drain, and the scrubber. While the core access waits, no
 requester below it starts a read-modify-write on its banks. After a replay,
 the banks that the replayed bundle's access reads (every bank when the
 replayed error is in a fetched word or a scalar register) are kept for that
-access. From six cycles after the detection until the cycle in which the
-access reads them, and at most for four cycles after it first asks for
-them, no partial-word drain, rewrite, scrubber fix, injection or DMA beat
-that has waited fewer than eight cycles is granted one of them. A full-word
-drain or a DMA beat that has waited eight cycles is granted one only when
-the access does not ask for it. While the access waits in E1 for an older
-store to drain, a partial-word drain is granted one on the same terms. The
-arbiter
+access. In the four cycles from six cycles after the detection, or from its
+first request when it first waits in E1 for an older store to drain, the
+access ranks on them just below the repair of the replay and above every
+other requester, and five and six cycles after the detection no partial DMA
+write is granted one of them. The arbiter
 decides each grant in the cycle before the access, so requests meet in that
 cycle, and a DMA beat or scrubber read presented too late for it takes only a
 bank left idle. The outcomes seen at the ports follow.
@@ -702,8 +699,8 @@ a read-modify-write granted in the cycle before the detection still holds a
 program TCM line bank. A data TCM access of the replayed bundle can read up
 to two cycles late, behind the repair of its word or a read-modify-write
 granted before it asked for its banks (see Requests that meet), and the
-replayed bundle then commits at most 12 cycles after the detection, so a
-single correctable error adds at most 12 cycles to a run.
+replayed bundle then commits at most 11 cycles after the detection. A single
+correctable error adds at most 12 cycles to a run.
 
 Store-buffer entries are not replayed. A correctable error in an entry's
 data, address or masks is corrected as the entry drains and logged (array

@@ -504,26 +504,32 @@ first-ranked error is in a fetched word or a scalar register. Decode passes
 a bundle with a fetch error on with its slots empty, and a scalar register
 can be the base or index of the access. The other read errors do not touch
 the address, so the replayed access reads exactly the banks registered.
+
 With t the replay decision, the replayed bundle is in R at t + 5, or t + 6
-when its fetch waits. In the decisions of t + 5 to t + 8 the kept
-banks are refused to every requester other than a hold in progress, the
-sequencer's repair, the core, a full-word drain and an aged DMA beat. A
-drain ranks directly below the core there even when urgent, and an aged
-beat gives way only to a core request for one of its kept banks, while it
-keeps its other bank. On the kept banks the replayed access therefore ranks
-just below the repair in every decision in which it asks for them. A
-replayed access whose first pass read no banks (after a fetch error) can
-hold in E1 for an older store. While it does (``ls_sb_wait_e1``, a flop of
-the load-store unit) a drain may also merge a partial word on the kept banks,
-and the count stays at t + 5, so the access has the whole reservation once
-it asks. The
-decision that grants the core access ends the reservation early.
-Keeping the banks before t + 5 would not help the replayed access. A
-read-modify-write granted up to t + 5 has written by t + 7, and the repair,
-whose first decision is t + 2 at the second rank, waits only for a write
-granted in t + 1 or t + 2, so it writes by t + 7 as well. A replayed access
-in R at t + 5 therefore reads by t + 8. One in R at t + 6 can still find an
-aged partial DMA write granted in t + 6 and then reads by t + 9.
+when its fetch waits. In the decisions of t + 5 to t + 8 a core request
+whose banks all lie in the kept set ranks just below the sequencer's repair.
+Every requester between them (an aged or promoted DMA beat, a rewrite, a
+scrubber fix, an injection, an urgent drain) gives way on a kept bank that
+such a request asks for, and so does every requester below the core. A
+requester that gives way keeps its other banks and is decided again in the
+next cycle. Nothing gives way to a request that also asks for other banks,
+or while the core does not ask. In the decisions of t + 4 and t + 5 no
+rewrite, fix, injection, partial DMA write or partial drain starts on a kept
+bank, so no write granted before the first request holds a kept bank past
+t + 6. The decision that grants the access ends the reservation early.
+
+A replayed access whose first pass read no banks (after a fetch error) can
+hold in E1 for an older store, and then does not ask. While it holds
+(``ls_sb_wait_e1``, a flop of the load-store unit) the count stays at its
+first step, writes may start on the kept banks, so the stores it waits for
+can drain, and the access has the whole reservation after it asks.
+
+The repair, whose first decision is t + 2 at the second rank, waits only
+for a write granted in t + 1 or t + 2, so it writes by t + 7. From its first
+request an access therefore loses at most two decisions, to the repair or to
+a write granted before it asked, and a replayed access reads by t + 8 in R at
+t + 5 or t + 6. After a wait for older stores it reads at most three cycles
+after its first request.
 
 .. list-table::
    :header-rows: 1
@@ -537,14 +543,11 @@ aged partial DMA write granted in t + 6 and then reads by t + 9.
    * - ``replay_bank_q``
      - ``cm_rep_bank`` taken in the ``cm_replay`` cycle
    * - ``replay_keep_q``
-     - the kept banks seen by the decisions of this cycle, loaded in t + 4,
-       cleared by a core grant or after t + 8
-   * - ``replay_kept_q``
-     - ``replay_keep_q`` of the cycle before, which keeps a late DMA beat off
-       the banks in the grant cycles
-   * - ``drn_kept_q``
-     - the kept banks in which a drain may not merge a partial word in this
-       cycle, empty while the access waits for older stores
+     - the kept banks, loaded in t + 4, cleared by a core grant or after
+       t + 8
+   * - ``replay_first_q``
+     - the kept banks in t + 5 and t + 6, which keep a late partial DMA
+       write off them
 
 A repair or an injection reads the word in the cycle of its grant, holds the
 bank for the next two cycles and writes in the second of them. A repair
@@ -571,12 +574,12 @@ rewritten, and no slot ever holds two words. A DMA read held off this way
 does not reserve its banks, even when aged, so the slot's repair can take
 them first. After nine refusals a beat ranks below only a hold in progress
 (two cycles), the sequencer's repair (three cycles) and the decisions in
-which a replayed access asks for its kept banks (at most three). The repair
-and those decisions belong to one replay and overlap on the repair's bank.
-The longest wait is therefore 15 refusals, for a beat on the repair's bank
-that ages in t + 2 behind a write granted in t + 2: the repair is granted in
-t + 5, the replayed access reads in t + 8 and the beat is granted in t + 9. A
-beat on another kept bank waits at most 14.
+which a replayed access asks for its kept banks or starts its reservation
+(at most three). The longest wait is therefore 16 refusals, for a partial
+write on the repair's bank that ages in t behind a write granted in t: the
+repair is granted in t + 3, a write granted in t + 4 on another kept bank
+makes the replayed access lose in t + 5, and the beat is granted in t + 8.
+A rewrite or a fix gives way for the same three decisions at most.
 
 Every read-modify-write that merges new bytes reports each word it finds
 correctable or poisons, in four event slots per cycle (``dt_rmw_ev[3:0]``).
@@ -1072,9 +1075,9 @@ Replay progress is bounded. Without new upsets the replayed bundle commits
 at t + 9 + F + H, where F (0 or 1) is the cycle the replay fetch waits for a
 program TCM read-modify-write granted in the cycle before the squash, and H
 counts the cycles its data TCM access holds in E1. The kept banks give
-H <= 2, so the bundle commits by t + 12. If the repair cannot clear the
+F + H <= 2, so the bundle commits by t + 11. If the repair cannot clear the
 error, the bundle replays once more and traps on the third error, so the
-hold ends at most 24 cycles after the first detection. A refetch for a
+hold ends at most 22 cycles after the first detection. A refetch for a
 parity or PC error in between adds nine cycles, and it needs a new upset.
 
 The committed control words report up to two failing words per cycle to error

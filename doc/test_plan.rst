@@ -2079,8 +2079,8 @@ SRAM macro outputs, and covers that show each bound is reached.
      - at most one requester per bank and cycle, every bank works for exactly
        the granted requesters and the read-modify-write writes, the core
        access and the drain get each of their banks at the row they asked
-       for or none, a held bank goes to nobody else, no DMA beat waits 16
-       cycles, and a core request inside the banks kept for a replay never
+       for or none, a held bank goes to nobody else, no DMA beat is refused
+       more than 16 times, and a core request inside the banks kept for a replay never
        loses three decisions in a row. With
        ``ldsp_dtcm_ahead_prop``, every core and drain grant
        comes from the decision of the cycle before (the core with the bank
@@ -2097,14 +2097,15 @@ SRAM macro outputs, and covers that show each bound is reached.
        cycles apart, the core asks for no bank from ``cm_replay`` for four
        cycles, and a core request that loses while banks are kept is asked
        again with the same banks. The flag of an access waiting for older
-       stores is free after a cycle without a core request, and a granted
-       drain shows the partial words it was decided with. Without upsets no
-       read
+       stores rises from six cycles after ``cm_replay`` after a cycle without
+       a core request and falls after one with a request, and a granted drain
+       shows the partial words it was decided with. Without upsets no read
        finds a correctable word and nothing asks for a repair or an
        injection. The ``upsets`` task adds correctable reads and repairs and
        injections, each held until granted and at least 8 cycles after the
-       last of its kind, and a repair is asked for only in the cycle after
-       ``cm_replay``.
+       last of its kind. A repair is asked for only in the cycle after
+       ``cm_replay`` and on a kept bank, and the replayed access of such a
+       replay asks for exactly the kept banks.
    * - Program TCM arbiter (``ldsp_ptcm_arb_prop``)
      - at most one user per line bank and cycle, each bank busy exactly for
        its grants, a two-line read gets both banks at its two rows and

@@ -143,6 +143,8 @@ module ldsp_dtcm_env (
   logic [3:0] replay_step_q;  // cycles since cm_replay, saturating
   logic       core_lost_q;
   logic       core_req_q;
+  logic       keep_q;
+  logic       sb_wait_q;
 
   always_ff @(posedge clk) begin
     if (!started_q || !rst_n) replay_step_q <= 4'd15;
@@ -150,19 +152,21 @@ module ldsp_dtcm_env (
     else if (replay_step_q != 4'd15) replay_step_q <= replay_step_q + 4'd1;
     core_lost_q <= rst_n && ls_core_req_r && !dt_core_win_r;
     core_req_q  <= rst_n && ls_core_req_r;
+    keep_q      <= u_dtcm.replay_keep_q != 16'd0;
+    sb_wait_q   <= rst_n && ls_sb_wait_e1;
   end
 
   wire replay_empty = cm_replay || (replay_step_q >= 4'd1 && replay_step_q <= 4'd3);
 
-  // An access that waits for older stores did not ask in the cycle before,
-  // and one that asked and lost asks again.
+  // An access that waits for older stores did not ask in the cycle before
+  // and stops waiting by asking, and one that asked and lost asks again.
   always_comb begin
     if (started_q && rst_n) begin
       if (cm_replay) assume (replay_step_q >= 4'd9);
       if (replay_empty) assume (!ls_core_req_r);
-      if (core_lost_q && u_dtcm.replay_kept_q != 16'd0)
-        assume (ls_core_req_r && ls_core_bank_r == core_bank_q);
-      if (ls_sb_wait_e1) assume (!core_req_q);
+      if (core_lost_q && keep_q) assume (ls_core_req_r && ls_core_bank_r == core_bank_q);
+      if (ls_sb_wait_e1) assume (!core_req_q && replay_step_q >= 4'd5 && replay_step_q != 4'd15);
+      if (sb_wait_q && !ls_sb_wait_e1) assume (core_req_q);
     end
   end
 
@@ -179,8 +183,22 @@ module ldsp_dtcm_env (
       .payload({rp_dt_bank, rp_dt_row})
   );
 
+  // The repaired word is one that the replayed access reads, and an access
+  // with a repaired word asks for exactly the banks kept for it. Its first
+  // pass read those banks, so no older store is left for it to wait for.
+  logic replay_repair_q;
+
+  always_ff @(posedge clk) begin
+    if (!started_q || !rst_n || cm_replay) replay_repair_q <= 1'b0;
+    else if (rp_dt_req && !u_repair_rule.pending_q) replay_repair_q <= 1'b1;
+  end
+
   always_comb begin
-    if (started_q && rst_n && rp_dt_req && !u_repair_rule.pending_q) assume (replay_step_q == 4'd1);
+    if (started_q && rst_n && rp_dt_req && !u_repair_rule.pending_q)
+      assume (replay_step_q == 4'd1 && u_dtcm.replay_bank_q[rp_dt_bank]);
+    if (started_q && rst_n && replay_repair_q && ls_core_req_r && u_dtcm.core_inside)
+      assume (ls_core_bank_r == u_dtcm.replay_keep_q);
+    if (started_q && rst_n && replay_repair_q) assume (!ls_sb_wait_e1);
   end
 
   ldsp_request_rule #(

@@ -29,7 +29,7 @@ module ldsp_dtcm_arb_prop (
     input logic [159:0] bank_row
 );
 
-  localparam int WaitLimit = 16;
+  localparam int WaitLimit = 16;  // refusals of one beat at most
 
   wire  [15:0] core_owned = dt_core_gnt_e1 ? ls_core_bank_e1 : 16'd0;
   wire  [15:0] drn_owned = dt_drn_gnt ? ls_drn_bank : 16'd0;
@@ -111,7 +111,7 @@ module ldsp_dtcm_arb_prop (
 
   // DMA WAIT BOUND
   p_dma_wait_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) dma_wait_q < 5'(WaitLimit));
+  assert property (@(posedge clk) disable iff (!rst_n) dma_wait_q <= 5'(WaitLimit));
 
 endmodule
 

@@ -47,7 +47,7 @@ module ldsp_dtcm_sva (
     input logic [15:0] sfix_set,
     input logic [15:0] rmw_hold,
     input logic [15:0] rmw_hold_next,
-    input logic [15:0] replay_keep,
+    input logic [15:0] core_kept,         // banks of a core request inside those kept for a replay
     input logic [15:0] rmw_write,
     input logic [15:0] bank_en
 );
@@ -152,7 +152,7 @@ module ldsp_dtcm_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
     ls_drn_next_req && !drn_win_any |->
       ((ls_drn_next_bank & (rmw_hold_next | fix_claim | ij_claim | core_claim |
-                            (dma_win_any ? dma_mask : 16'd0) | dma_reserved | replay_keep)) |
+                            (dma_win_any ? dma_mask : 16'd0) | dma_reserved | core_kept)) |
        (ls_drn_next_part & core_waiting)) != 16'd0);
 
   // A waiting core access sees no new read-modify-write from below it on its banks.
@@ -184,19 +184,18 @@ module ldsp_dtcm_sva (
   // DMA WAIT BOUND
   a_dma_retry_wins :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dma_retry && !dma_read_blocked && (dma_mask & (rmw_hold_next | fix_claim | ij_claim)) == 16'd0
-      |-> dma_win_any);
+    dma_retry && !dma_read_blocked &&
+      (dma_mask & (rmw_hold_next | fix_claim | ij_claim | core_kept)) == 16'd0 |-> dma_win_any);
 
   a_dma_aged_wins :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dma_aged && (dma_mask & (rmw_hold_next | rep_claim)) == 16'd0 &&
-      (core_claim & dma_mask & replay_keep) == 16'd0 |-> dma_win_any);
+    dma_aged && (dma_mask & (rmw_hold_next | rep_claim | core_kept)) == 16'd0 |-> dma_win_any);
 
   // A waiting retry keeps its banks, so no lower requester can start an RMW
-  // there. Only a core access takes the banks kept for a replay from an aged beat.
+  // there. Only a replayed core access takes its kept banks from them.
   a_dma_retry_reserves :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dma_retry || dma_aged |-> (((core_claim & ~replay_keep) | drn_claim) & dma_mask) == 16'd0);
+    dma_retry || dma_aged |-> (((core_claim & ~core_kept) | drn_claim) & dma_mask) == 16'd0);
 
   a_scrub_leaves_dma_banks :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -313,10 +312,10 @@ bind ldsp_dtcm ldsp_dtcm_sva u_dtcm_sva (
     .rep_claim(rep_claim),
     .dfix_gnt_q(dfix_now),
     .sfix_gnt_q(sfix_now),
-    .dfix_win(dfix_win),
-    .sfix_win(sfix_win),
+    .dfix_win(dfix_win_kept),
+    .sfix_win(sfix_win_kept),
     .dt_ij_gnt(dt_ij_gnt),
-    .ij_win(ij_win),
+    .ij_win(ij_win_kept),
     .ij_mask(ij_mask),
     .dt_scr_gnt(dt_scr_gnt),
     .scr_mask(scr_mask),
@@ -328,7 +327,7 @@ bind ldsp_dtcm ldsp_dtcm_sva u_dtcm_sva (
     .sfix_set(sfix_set),
     .rmw_hold(rmw_hold),
     .rmw_hold_next(rmw_hold_next),
-    .replay_keep(replay_keep_q),
+    .core_kept(core_kept),
     .rmw_write({
       g_bank[15].u_bank.rmw_write,
       g_bank[14].u_bank.rmw_write,

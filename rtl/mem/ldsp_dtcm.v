@@ -140,10 +140,15 @@ module ldsp_dtcm (
   // REPLAY RESERVATION
   reg [2:0] replay_step_q;  // cycles since the replay request
   reg [BANKS-1:0] replay_bank_q;
-  reg [BANKS-1:0] replay_keep_q;  // kept from the decisions of this cycle
-  reg [BANKS-1:0] replay_kept_q;  // kept from the grants of this cycle
-  reg [BANKS-1:0] drn_kept_q;  // kept from a partial drain in this cycle
-  wire dma_kept = |(dma_mask & replay_keep_q);
+  reg [BANKS-1:0] replay_keep_q;
+  reg [BANKS-1:0] replay_first_q;  // kept from a late partial DMA write in this cycle
+
+  // In the decision before the first kept one, and in that one unless the
+  // access waits for older stores, no read-modify-write starts on the kept
+  // banks, so none holds them past the replayed access's second try.
+  wire replay_early = replay_step_q == KEEP_FIRST - 3'd1 ||
+                      (replay_step_q == KEEP_FIRST && !ls_sb_wait_e1);
+  wire [BANKS-1:0] replay_first = replay_early ? replay_bank_q : {BANKS{1'b0}};
 
   // SLOT CONFLICTS
   // A DMA read waits while one of its banks has a rewrite pending, or a read
@@ -187,9 +192,7 @@ module ldsp_dtcm (
   // The E1 read follows the voted hold in the load-store unit, so no single
   // grant flop decides it. The other registered grants stand back from a bank
   // that the E1 read or a held write uses, and the drain also from the side
-  // grants. Only an upset in a grant flop can bring them together. A drain
-  // whose head shows a partial word on a kept bank that it did not show at
-  // the decision (an upset in the head registers) is not let through.
+  // grants. Only an upset in a grant flop can bring them together.
   wire [BANKS-1:0] core_now = ls_core_req_e1 ? ls_core_bank_e1 : {BANKS{1'b0}};
   wire [BANKS-1:0] side_block = core_now | rmw_hold;
   wire rep_ok = rep_gnt_q && rp_dt_req && !(|(rep_mask & side_block));
@@ -202,8 +205,7 @@ module ldsp_dtcm (
   assign dt_rp_gnt = rep_ok;
   assign dt_ij_gnt = ij_ok;
   assign dt_drn_gnt = drn_gnt_q && ls_drn_req && ls_drn_bank == drn_bank_q &&
-                      !(|(ls_drn_bank & (side_block | side_now))) &&
-                      !(|(ls_drn_part & drn_kept_q));
+                      !(|(ls_drn_bank & (side_block | side_now)));
   assign dt_core_gnt_e1 = ls_core_req_e1;
 
   // LATE ARRIVALS
@@ -212,14 +214,13 @@ module ldsp_dtcm (
   // banks idle, and one that appeared behind a granted beat was out of sight of
   // the decision, so no request that was seen loses to it and the port keeps
   // one beat per cycle. A late partial DMA write stays off the banks of a core
-  // access that lost the decision, a late beat off banks kept for a replay,
-  // and the scrubber off those of a DMA beat. Banks granted to an R access
-  // that then stayed in R count as busy too.
+  // access that lost the decision, and the scrubber off those of a DMA beat.
+  // Banks granted to an R access that then stayed in R count as busy too.
   wire [BANKS-1:0] busy_now = rmw_hold | core_now | core_claim_q | drn_bank_q | side_now;
 
   assign dt_dma_gnt = axi_dt_req && !(|(dma_mask & busy_now)) &&
-                      (dma_gnt_q || (!dma_read_blocked && !(|(dma_part_mask & core_reserved_q)) &&
-                                     !(|(dma_mask & replay_kept_q))));
+                      (dma_gnt_q || (!dma_read_blocked &&
+                                     !(|(dma_part_mask & (core_reserved_q | replay_first_q)))));
   assign dt_scr_gnt = scr_dt_req && !scr_blocked &&
                       !(|(scr_mask & (busy_now | (axi_dt_req ? dma_mask : {BANKS{1'b0}}))));
 
@@ -240,56 +241,51 @@ module ldsp_dtcm (
   // below the replay repair. Both keep their banks reserved even when they
   // cannot be granted yet, to bound the wait. An aged read that waits for a
   // rewrite slot reserves nothing, so the slot's repair can go first.
-  // Banks kept for a replayed access are refused to every requester other
-  // than a hold, the repair, the core, a full-word drain and an aged beat,
-  // and a drain on them ranks below the core even when urgent, because the
-  // replayed access may be waiting for an older store to drain. While it
-  // waits, a drain may merge a partial word there too. An aged beat
-  // gives way there only to a core request for them, so its wait grows by at
-  // most the decisions that the replayed access asks for. While it gives way
-  // it keeps its other bank.
   wire [BANKS-1:0] taken_hold = rmw_hold_next;
   wire rep_win = rep_next && !(|(rep_mask & taken_hold));
   wire [BANKS-1:0] rep_claim = rep_win ? rep_mask : {BANKS{1'b0}};
   wire [BANKS-1:0] taken_fix = taken_hold | rep_claim;
-  wire dma_live = dma_next && !dma_kept;
   wire dma_aged = dma_next && dma_age_q == AGE_LIMIT && !dma_read_blocked;
-  wire [BANKS-1:0] aged_kept = dma_aged ? dma_mask & replay_keep_q & ~taken_fix : {BANKS{1'b0}};
-  wire core_asks_kept = ls_core_req_r && |(ls_core_bank_r & aged_kept);
-  wire dma_aged_win = dma_aged && !(|(dma_mask & taken_fix)) && !core_asks_kept;
+  wire dma_aged_win = dma_aged && !(|(dma_mask & taken_fix));
   wire [BANKS-1:0] taken_aged = taken_fix | (dma_aged ? dma_mask : {BANKS{1'b0}});
-  wire [BANKS-1:0] fix_free = ~taken_aged & ~replay_keep_q;
-  wire [BANKS-1:0] dfix_win = dfix_next & fix_free;
-  wire [BANKS-1:0] sfix_win = sfix_next & fix_free & ~dfix_win;
+  wire [BANKS-1:0] dfix_win = dfix_next & ~taken_aged;
+  wire [BANKS-1:0] sfix_win = sfix_next & ~taken_aged & ~dfix_win;
   wire [BANKS-1:0] taken_rep = taken_aged | dfix_win | sfix_win;
-  wire ij_win = ij_next && !(|(ij_mask & (taken_rep | replay_keep_q)));
+  wire ij_win = ij_next && !(|(ij_mask & taken_rep));
   wire [BANKS-1:0] taken_ij = taken_rep | (ij_win ? ij_mask : {BANKS{1'b0}});
-  wire dma_retry = dma_live && dma_lost_q && !dma_aged;
+  wire dma_retry = dma_next && dma_lost_q && !dma_aged;
   wire dma_retry_win = dma_retry && !dma_read_blocked && !(|(dma_mask & taken_ij));
   wire [BANKS-1:0] taken_retry = taken_ij | (dma_retry ? dma_mask : {BANKS{1'b0}});
-  wire [BANKS-1:0] drn_keep = ls_sb_wait_e1 ? {BANKS{1'b0}} : replay_keep_q;
-  wire drn_kept = |(ls_drn_next_bank & replay_keep_q);
-  wire drn_part_kept = |(ls_drn_next_part & drn_keep);
-  wire drn_urgent_win = ls_drn_next_req && ls_drn_urgent && !drn_kept &&
-                        !(|(ls_drn_next_bank & taken_retry));
+  wire drn_urgent_win = ls_drn_next_req && ls_drn_urgent && !(|(ls_drn_next_bank & taken_retry));
   wire [BANKS-1:0] taken_urgent = taken_retry | (drn_urgent_win ? ls_drn_next_bank : {BANKS{1'b0}});
 
   // The core request is formed late in R and ends at the grant and hold flops.
-  // Kept banks that only an aged beat claims are free for it.
-  wire core_win = ls_core_req_r && !(|(ls_core_bank_r & taken_urgent & ~aged_kept));
+  // A request inside the banks kept for a replayed access ranks just below
+  // the repair, so every requester between them gives way to it.
+  wire core_inside = replay_keep_q != {BANKS{1'b0}} && !(|(ls_core_bank_r & ~replay_keep_q));
+  wire core_blocked = core_inside ? |(ls_core_bank_r & taken_fix) : |(ls_core_bank_r & taken_urgent);
+  wire core_win = ls_core_req_r && !core_blocked;
   wire [BANKS-1:0] taken_core = taken_urgent | (core_win ? ls_core_bank_r : {BANKS{1'b0}});
+  wire [BANKS-1:0] core_kept = ls_core_req_r && core_inside ? ls_core_bank_r : {BANKS{1'b0}};
 
   // While the core access waits, nothing below it starts a read-modify-write
   // on its banks, so a stream of partial writes cannot hold it off.
   wire [BANKS-1:0] core_reserved = ls_core_req_r && !core_win ? ls_core_bank_r : {BANKS{1'b0}};
-  wire dma_fresh = dma_live && !dma_lost_q && !dma_aged;
+  wire dma_fresh = dma_next && !dma_lost_q && !dma_aged;
   wire dma_win = dma_fresh && !dma_read_blocked && !(|(dma_mask & taken_core)) &&
                  !(|(dma_part_mask & core_reserved));
   wire [BANKS-1:0] taken_dma = taken_core | (dma_win ? dma_mask : {BANKS{1'b0}});
-  wire drn_win = ls_drn_next_req && (!ls_drn_urgent || drn_kept) && !drn_part_kept &&
-                 !(|(ls_drn_next_bank & taken_dma)) && !(|(ls_drn_next_part & core_reserved));
-  wire dma_win_any = dma_aged_win || dma_retry_win || dma_win;
-  wire drn_win_any = drn_urgent_win || drn_win;
+  wire drn_win = ls_drn_next_req && !ls_drn_urgent && !(|(ls_drn_next_bank & taken_dma)) &&
+                 !(|(ls_drn_next_part & core_reserved));
+
+  // Wins that stand, after giving way on kept banks that the core asks for
+  wire dma_gives_way = |(dma_mask & core_kept) || |(dma_part_mask & replay_first);
+  wire [BANKS-1:0] dfix_win_kept = dfix_win & ~core_kept & ~replay_first;
+  wire [BANKS-1:0] sfix_win_kept = sfix_win & ~core_kept & ~replay_first;
+  wire ij_win_kept = ij_win && !(|(ij_mask & (core_kept | replay_first)));
+  wire dma_win_any = (dma_aged_win || dma_retry_win || dma_win) && !dma_gives_way;
+  wire drn_win_any = (drn_urgent_win || drn_win) && !(|(ls_drn_next_bank & core_kept)) &&
+                     !(|(ls_drn_next_part & replay_first));
 
   assign dt_core_win_r = core_win;
 
@@ -308,12 +304,12 @@ module ldsp_dtcm (
       drn_gnt_q <= drn_win_any;
       drn_bank_q <= drn_win_any ? ls_drn_next_bank : {BANKS{1'b0}};
       rep_gnt_q <= rep_win;
-      ij_gnt_q <= ij_win;
+      ij_gnt_q <= ij_win_kept;
       dma_gnt_q <= dma_win_any;
       core_claim_q <= core_win ? ls_core_bank_r : {BANKS{1'b0}};
       core_reserved_q <= core_reserved;
-      dfix_gnt_q <= dfix_win;
-      sfix_gnt_q <= sfix_win;
+      dfix_gnt_q <= dfix_win_kept;
+      sfix_gnt_q <= sfix_win_kept;
     end
   end
 
@@ -339,34 +335,30 @@ module ldsp_dtcm (
   // The replayed bundle reaches R four cycles after cm_replay, or five when
   // its fetch waits. Its banks are kept from the decision of that first cycle
   // until the access wins them, and at most until KEEP_LAST, so a replay
-  // without a data access cannot keep them longer. Keeping them earlier would
-  // only lengthen the DMA wait, because a write started before then is done
-  // by the time the repair lets the access read. The last step covers an
-  // access that arrives late and finds an aged partial write granted in the
-  // cycle before it asked. While the access waits for older stores, the count
-  // stays at KEEP_FIRST, so it has the whole reservation once it asks.
+  // without a data access cannot keep them longer. The repair and any write
+  // granted before KEEP_FIRST have written by the third kept decision, and
+  // the last step covers an access that arrives late behind a write granted
+  // in the cycle before it asked. While the access waits for older stores the
+  // count stays at KEEP_FIRST, so it has the whole reservation after it asks.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      replay_step_q <= 3'd0;
-      replay_bank_q <= {BANKS{1'b0}};
-      replay_keep_q <= {BANKS{1'b0}};
-      replay_kept_q <= {BANKS{1'b0}};
-      drn_kept_q <= {BANKS{1'b0}};
+      replay_step_q  <= 3'd0;
+      replay_bank_q  <= {BANKS{1'b0}};
+      replay_keep_q  <= {BANKS{1'b0}};
+      replay_first_q <= {BANKS{1'b0}};
+    end else if (cm_replay) begin
+      replay_first_q <= {BANKS{1'b0}};
+      replay_step_q  <= 3'd1;
+      replay_bank_q  <= cm_rep_bank;
+      replay_keep_q  <= {BANKS{1'b0}};
     end else begin
-      replay_kept_q <= replay_keep_q;
-      drn_kept_q <= drn_keep;
-      if (cm_replay) begin
-        replay_step_q <= 3'd1;
-        replay_bank_q <= cm_rep_bank;
+      replay_first_q <= replay_first;
+      if (replay_step_q >= KEEP_FIRST && ls_sb_wait_e1) replay_step_q <= KEEP_FIRST;
+      else if (replay_step_q == KEEP_LAST) replay_step_q <= 3'd0;
+      else if (replay_step_q != 3'd0) replay_step_q <= replay_step_q + 3'd1;
+      if (replay_step_q == KEEP_FIRST - 3'd1) replay_keep_q <= replay_bank_q;
+      else if ((replay_step_q == KEEP_LAST && !ls_sb_wait_e1) || core_win)
         replay_keep_q <= {BANKS{1'b0}};
-      end else begin
-        if (replay_step_q >= KEEP_FIRST && ls_sb_wait_e1) replay_step_q <= KEEP_FIRST;
-        else if (replay_step_q == KEEP_LAST) replay_step_q <= 3'd0;
-        else if (replay_step_q != 3'd0) replay_step_q <= replay_step_q + 3'd1;
-        if (replay_step_q == KEEP_FIRST - 3'd1) replay_keep_q <= replay_bank_q;
-        else if ((replay_step_q == KEEP_LAST && !ls_sb_wait_e1) || core_win)
-          replay_keep_q <= {BANKS{1'b0}};
-      end
     end
   end
 
