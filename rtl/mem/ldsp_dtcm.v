@@ -351,14 +351,17 @@ module ldsp_dtcm (
       replay_step_q  <= 3'd1;
       replay_bank_q  <= cm_rep_bank;
       replay_keep_q  <= {BANKS{1'b0}};
+    end else if (replay_step_q >= KEEP_FIRST && core_win) begin
+      replay_first_q <= replay_first;
+      replay_step_q  <= 3'd0;
+      replay_keep_q  <= {BANKS{1'b0}};
     end else begin
       replay_first_q <= replay_first;
       if (replay_step_q >= KEEP_FIRST && ls_sb_wait_e1) replay_step_q <= KEEP_FIRST;
       else if (replay_step_q == KEEP_LAST) replay_step_q <= 3'd0;
       else if (replay_step_q != 3'd0) replay_step_q <= replay_step_q + 3'd1;
       if (replay_step_q == KEEP_FIRST - 3'd1) replay_keep_q <= replay_bank_q;
-      else if ((replay_step_q == KEEP_LAST && !ls_sb_wait_e1) || core_win)
-        replay_keep_q <= {BANKS{1'b0}};
+      else if (replay_step_q == KEEP_LAST && !ls_sb_wait_e1) replay_keep_q <= {BANKS{1'b0}};
     end
   end
 
