@@ -428,10 +428,9 @@ failing case with it.
        have lost, and run ahead of the replayed load, which then commits 13
        cycles late, or 14 with the registered replay.
      - high
-     - Not fixed. The proposed fix keeps new DMA beats and the scrubber off
-       a bank with a pending repair until the replayed access is granted.
-       Listed in the known issues.
-     - ``dr2_dtcm_repair_dma`` (fails, 14 cycles)
+     - The banks of the replayed access are kept for it, so that it ranks
+       just below the repair there (DR-48 to DR-51).
+     - ``dr2_dtcm_repair_dma`` (11 cycles), ``bounds_dtcm_replay_traffic``
    * - DR-43
      - A fetched word of bundle A in line L is corrected, and the program TCM
        repair of L then holds its bank while the bundle behind A needs line

@@ -43,14 +43,11 @@ Targets not met or not measured
   campaign now has classes for the squash copies, the replay and repair
   requests, the stage valid bits and the hold copies, which have run only in
   a campaign of 200 runs with an even draw over the classes.
-- One correctable data TCM error can add 14 cycles, two more than the
-  specification allows (13 before the redesign), when a scrubber read-modify-write holds the bank at
-  the detection and a partial DMA write and a DMA read to the same bank arrive
-  just after it. Both DMA beats rank above the replayed access once they
-  have lost, so they run ahead of it (``dr2_dtcm_repair_dma``, also on the
-  revision before the redesign). Keeping new DMA beats and the scrubber off a
-  bank with a pending repair until the replayed access is granted would fix
-  it, and the DMA wait would stay inside 16 cycles.
+- The unbounded proof of the data TCM arbiter (``ldsp_dtcm_arb`` task
+  ``prove`` of ``make formal``) has not been run to its end since the banks
+  of a replayed access are kept for it. Its bounded task with replays,
+  repairs, injections and correctable reads passes to depth 22, and its
+  cover task reaches both covers.
 - ``make ci`` met the half hour it aims at on a clean clone (1,502 s), but
   with little margin: the top-level tests took 1,079 s beside 1,006 s of
   mutants, and the longest mutant row (29) 733 s. A core token stands for one
@@ -77,14 +74,6 @@ Failing tests
 
 Tests that fail are listed here and in ``dv/tests/known_fail.list``.
 
-- ``dr2_dtcm_repair_dma``. One correctable data TCM error under a scrubber
-  read-modify-write and partial DMA writes to its bank adds 14 cycles, above
-  the limit of 12 (see above).
-- ``bounds_dtcm_replay_traffic``. The same bound fails with one DMA read and
-  one partial DMA write on the load's bank and the scrubber fixing another
-  word there. A correctable load adds up to 15 cycles and a correctable base
-  register of the load up to 14, because the rewrite after the DMA read, the
-  partial write and the scrubber's fix all rank above the replayed access.
 - ``bounds_ptcm_two_words``. Two correctable program words fetched one right
   after the other give three replays and three PTCM events, where the
   specification gives one repair, and so one event and one replay, per word.

@@ -1578,11 +1578,8 @@ well as on the redesign.
        partial DMA write and a FIXED DMA read on bank 7 are queued at six
        offsets around the detection. Each run is measured against the same
        run without the load's error and must cost at most 12 cycles, and
-       the worst case is reported (``dr2_dtcm_repair_dma``). Before the
-       control redesign two cases cost 13 cycles (leads 38 and 39 with the
-       DMA bursts queued three cycles before the detection). With the
-       registered replay the worst case is 14 cycles (lead 37, DMA one cycle
-       before the detection), so the test fails.
+       the worst case is reported (``dr2_dtcm_repair_dma``, 11 cycles at
+       lead 34 with the DMA bursts queued one cycle before the detection).
    * - A program TCM error in a bundle that spans two lines, with the next
        bundle spanning the next two
      - Bundle A starts in an even line with its first program word

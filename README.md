@@ -166,7 +166,7 @@ with it. Targets are the specification's.
 | Longest DMA beat wait under continuous unaligned vector traffic | at most 16 cycles | 13 cycles at the AXI handshakes (`dma_wait`), 4 cycles at the data TCM port and 2 at the program TCM port (`ptdma_throughput`), 10 at the program TCM port in a replay storm (`ptdma_replay_storm`) | `make test` |
 | DMA throughput under the same traffic | at least 128 MB/s | 260.2 MB/s (`dma_wait`), per TCM and direction 260.2 to 361.1 MB/s (`ptdma_throughput`) | `make test` |
 | Taken-branch penalty at every target offset | 2 cycles | 2 cycles (`scalar_branch_penalty`) | `make test` |
-| Added cost of one correctable error | at most 12 cycles | 9 cycles on every kind of read, 10 under partial DMA writes to the program TCM (`replay_*`) | `make test` |
+| Added cost of one correctable error | at most 12 cycles | 9 cycles on every kind of read, 10 under partial DMA writes to the program TCM (`replay_*`), up to 11 under DMA beats and a scrubber fix on the bank of a data TCM load or of its base register (`dr2_dtcm_repair_dma`, `bounds_dtcm_replay_traffic`, whose longest DMA beat wait is 10 cycles) | `make test` |
 | Upset campaign, 10,000 single-bit upsets | 99.5 % corrected and logged, the rest trapped | Upsets while the core runs, seeds 1 to 10,000, in proportion to the bits of each array: all 277 upsets that the program read ended corrected, logged and identical to the model (100 %), and the closing scrubber pass or DMA read corrected and logged 9,545 more. 178 were overwritten before any read. None trapped, silent, hung or with a log that differs. Run on the RTL before the last reset fixes and before the control redesign, without the voted hold and squash copies, request flops and valid bits as classes (`doc/test_plan.rst`) | `make campaign RUNS=10000` |
 | Lint, Verilator `-Wall` and slang | clean | clean | `make lint` |
 | Latches, loops, undriven or multiply driven nets | none | none | `make elab` |
@@ -174,7 +174,7 @@ with it. Targets are the specification's.
 | RTL lines hit under `rtl/`, top-level and unit tests | at least 90 % | 100.0 % of 2,051 | `make coverage` (in `make ci`) |
 | RTL branches hit under `rtl/` | at least 90 % | 97.7 % of 4,823 | `make coverage` (in `make ci`) |
 | Test-plan cover-point bins hit | every cover point reported | 528 of 529: `cg_dtcm_arbiter.cp_core_hold` (a core E1 access on a bank held by a read-modify-write) is missed, because the bank decision a cycle ahead keeps the core off a held bank | `make coverage` (in `make ci`) |
-| Data TCM arbiter: one grant per bank, whole core and drain grants, held bank kept, DMA wait below 16 cycles | proved | unbounded proof without upsets (longest wait reached 3 cycles), bounded proof to depth 22 with repairs, injections and correctable reads | `make formal` |
+| Data TCM arbiter: one grant per bank, whole core and drain grants, held bank kept, no DMA beat refused more than 16 times, a replayed access on its kept banks never refused three times in a row | proved | bounded proof to depth 22 with replays, repairs, injections and correctable reads, both covers reached (a 3-cycle wait, a replayed access granted at its third request); the unbounded proof without upsets was not finished for this change | `make formal` |
 | Program TCM arbiter: the same for both line banks, and an overdue DMA beat served ahead of repair clients and injections | proved | unbounded proof without upsets (longest wait reached 2 cycles), bounded proof to depth 32 with replays, repairs, injections and correctable reads | `make formal` |
 | Commit atomicity | proved | unbounded proof | `make formal` |
 | Replay progress: commit or trap within 20 cycles besides E1 holds, two replays at most | proved | unbounded proof, given the pipeline's return 9 cycles after the squash | `make formal` |
