@@ -48,6 +48,7 @@ module ldsp_dtcm_sva (
     input logic [15:0] rmw_hold,
     input logic [15:0] rmw_hold_next,
     input logic [15:0] core_kept,         // banks of a core request inside those kept for a replay
+    input logic [15:0] replay_first,      // kept banks on which no read-modify-write starts
     input logic [15:0] rmw_write,
     input logic [15:0] bank_en
 );
@@ -153,7 +154,7 @@ module ldsp_dtcm_sva (
     ls_drn_next_req && !drn_win_any |->
       ((ls_drn_next_bank & (rmw_hold_next | fix_claim | ij_claim | core_claim |
                             (dma_win_any ? dma_mask : 16'd0) | dma_reserved | core_kept)) |
-       (ls_drn_next_part & core_waiting)) != 16'd0);
+       (ls_drn_next_part & (core_waiting | replay_first))) != 16'd0);
 
   // A waiting core access sees no new read-modify-write from below it on its banks.
   a_core_wait_blocks_rmw :
@@ -185,11 +186,13 @@ module ldsp_dtcm_sva (
   a_dma_retry_wins :
   assert property (@(posedge clk) disable iff (!rst_n)
     dma_retry && !dma_read_blocked &&
-      (dma_mask & (rmw_hold_next | fix_claim | ij_claim | core_kept)) == 16'd0 |-> dma_win_any);
+      (dma_mask & (rmw_hold_next | fix_claim | ij_claim | core_kept)) == 16'd0 &&
+      (dma_part_mask & replay_first) == 16'd0 |-> dma_win_any);
 
   a_dma_aged_wins :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dma_aged && (dma_mask & (rmw_hold_next | rep_claim | core_kept)) == 16'd0 |-> dma_win_any);
+    dma_aged && (dma_mask & (rmw_hold_next | rep_claim | core_kept)) == 16'd0 &&
+      (dma_part_mask & replay_first) == 16'd0 |-> dma_win_any);
 
   // A waiting retry keeps its banks, so no lower requester can start an RMW
   // there. Only a replayed core access takes its kept banks from them.
@@ -328,6 +331,7 @@ bind ldsp_dtcm ldsp_dtcm_sva u_dtcm_sva (
     .rmw_hold(rmw_hold),
     .rmw_hold_next(rmw_hold_next),
     .core_kept(core_kept),
+    .replay_first(replay_first),
     .rmw_write({
       g_bank[15].u_bank.rmw_write,
       g_bank[14].u_bank.rmw_write,
