@@ -498,6 +498,58 @@ A promoted or aged beat keeps its banks reserved while it waits. Repairs,
 injections and scrubber reads use one bank each, so several of them can be
 granted in one cycle on different banks.
 
+After a replay the arbiter keeps the banks of the replayed access for it. C
+registers the bank set with the replay decision (``cm_rep_bank``): the banks
+that the bundle's access read in E1 (``ls_read_c``), or all 16 when the
+first-ranked error is in a fetched word or a scalar register. Decode passes
+a bundle with a fetch error on with its slots empty, and a scalar register
+can be the base or index of the access. The other read errors do not touch
+the address, so the replayed access reads exactly the banks registered.
+
+With t the replay decision, the replayed bundle is in R at t + 5, or t + 6
+when its fetch waits. In the decisions of t + 5 to t + 8 a core request
+whose banks all lie in the kept set ranks just below the sequencer's repair.
+Every requester between them (an aged or promoted DMA beat, a rewrite, a
+scrubber fix, an injection, an urgent drain) gives way on a kept bank that
+such a request asks for, and so does every requester below the core. A
+requester that gives way keeps its other banks and is decided again in the
+next cycle. Nothing gives way to a request that also asks for other banks,
+or while the core does not ask. In the decisions of t + 4 and t + 5 no
+rewrite, fix, injection, partial DMA write or partial drain starts on a kept
+bank, so no write granted before the first request holds a kept bank past
+t + 6. The decision that grants the access ends the reservation early.
+
+A replayed access whose first pass read no banks (after a fetch error) can
+hold in E1 for an older store, and then does not ask. While it holds
+(``ls_sb_wait_e1``, a flop of the load-store unit) the count stays at its
+first step, writes may start on the kept banks, so the stores it waits for
+can drain, and the access has the whole reservation after it asks.
+
+The repair, whose first decision is t + 2 at the second rank, waits only
+for a write granted in t + 1 or t + 2, so it writes by t + 7. From its first
+request an access therefore loses at most two decisions, to the repair or to
+a write granted before it asked, and a replayed access reads by t + 8 in R at
+t + 5 or t + 6. After a wait for older stores it reads at most three cycles
+after its first request.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Register in ``ldsp_dtcm``
+     - Content
+   * - ``replay_step_q``
+     - cycles since ``cm_replay``, 1 in t + 2 up to 7 in t + 8, then 0,
+       held at 4 while the access in E1 waits for older stores
+   * - ``replay_bank_q``
+     - ``cm_rep_bank`` taken in the ``cm_replay`` cycle
+   * - ``replay_keep_q``
+     - the kept banks, loaded in t + 4, cleared by a core grant or after
+       t + 8
+   * - ``replay_first_q``
+     - the kept banks in t + 5 and t + 6, which keep a late partial DMA
+       write off them
+
 A repair or an injection reads the word in the cycle of its grant, holds the
 bank for the next two cycles and writes in the second of them. A repair
 writes ``{check, data}`` as corrected by the decoder, and only when that read
@@ -521,9 +573,14 @@ busy:
 Every correctable word found by a DMA read or the scrubber is therefore
 rewritten, and no slot ever holds two words. A DMA read held off this way
 does not reserve its banks, even when aged, so the slot's repair can take
-them first. After eight cycles of waiting a beat ranks below only a hold in
-progress (two cycles) and the sequencer's repair (three cycles), which keeps
-every wait within 16 cycles.
+them first. After nine refusals a beat ranks below only a hold in progress
+(two cycles), the sequencer's repair (three cycles) and the decisions in
+which a replayed access asks for its kept banks or starts its reservation
+(at most three). The longest wait is therefore 16 refusals, for a partial
+write on the repair's bank that ages in t behind a write granted in t: the
+repair is granted in t + 3, a write granted in t + 4 on another kept bank
+makes the replayed access lose in t + 5, and the beat is granted in t + 8.
+A rewrite or a fix gives way for the same three decisions at most.
 
 Every read-modify-write that merges new bytes reports each word it finds
 correctable or poisons, in four event slots per cycle (``dt_rmw_ev[3:0]``).
@@ -553,6 +610,17 @@ request is held until its grant.
    * - ``dt_rp_gnt``
      - 1
      - repair granted, the word is written two cycles later if correctable
+   * - ``cm_replay``, ``cm_rep_bank``
+     - 1, 16
+     - replay request from commit's voted flop, and the banks to keep for the
+       replayed access, registered with the replay decision
+   * - ``ls_read_c``
+     - 16
+     - banks read in E1 by the access now in C, to commit
+   * - ``ls_sb_wait_e1``
+     - 1
+     - the access in E1 reads banks and holds for an older store or a full
+       buffer, registered
    * - ``ij_dt_req``, ``ij_dt_bank``, ``ij_dt_row``, ``ij_dt_mask``
      - 1, 4, 10, 39
      - injection request, mask bits 38:32 flip the check bits
@@ -914,7 +982,7 @@ split a bundle between units.
      - commit, bound checkers
      - ``u_squash_commit``
    * - ``cm_replay``
-     - fetch, program TCM, repair, error control
+     - fetch, program TCM, data TCM, repair, error control
      - ``u_replay``
 
 Replay and repair
@@ -941,7 +1009,8 @@ repairing the word and fetching the bundle again.
   of the bank arbiter. The bank reads the word, holds itself, and two cycles
   after the grant writes the corrected word if the read was correctable. A
   load of the replayed bundle reaches E1 at t + 6 and holds while the bank
-  is held, so it always reads the repaired word.
+  is held, so it always reads the repaired word. From t + 5 the banks of the
+  replayed access are kept for it (see Bank and port arbitration).
 * Program TCM (from t + 2): the repair of a fetched word ranks below the
   replay's redirect fetch and starts once that fetch has been granted. The
   fetch unit decodes the code words of every bundle that D takes and keeps
@@ -1042,13 +1111,11 @@ in between is kept.
 Replay progress is bounded. Without new upsets the replayed bundle commits
 at t + 9 + F + H, where F (0 or 1) is the cycle the replay fetch waits for a
 program TCM read-modify-write granted in the cycle before the squash, and H
-counts the cycles its memory access holds in E1 (``replay_ptcm_dma`` measures
-10 in ``make test``, every other replay test 9). If the repair cannot clear
-the error, the bundle replays once more and traps on the third error, so the
-hold ends at most 20 + H1 + H2 cycles after the first detection. With the
-longest E1 wait of the bank word model (9 cycles) that is 38 cycles. A
-refetch for a parity or PC error in between adds nine cycles, and it needs a
-new upset.
+counts the cycles its data TCM access holds in E1. The kept banks give
+F + H <= 2, so the bundle commits by t + 11. If the repair cannot clear the
+error, the bundle replays once more and traps on the third error, so the
+hold ends at most 22 cycles after the first detection. A refetch for a
+parity or PC error in between adds nine cycles, and it needs a new upset.
 
 The committed control words report up to two failing words per cycle to error
 control, the lowest uncorrectable one first and then the lowest remaining
@@ -1179,7 +1246,8 @@ the program word the scrubber, fetch and replay fetch, with up to two
 single-bit upsets at any time. The program word is still arbitrated in the
 cycle of its access. To finish within five minutes the model leaves out the
 data TCM scrubber, squashes other than the replay or trap of a failed core
-read, more than one store-buffer entry and injections, and it promotes a
+read, more than one store-buffer entry, injections, the aged DMA rank and
+the banks kept for a replayed access, and it promotes a
 drain and makes a program TCM beat overdue after 2 cycles instead of 8. On
 the data word a wait counts the decisions a requester loses, and its access
 follows a cycle after the decision that grants it. With those sizes the

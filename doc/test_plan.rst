@@ -1582,11 +1582,8 @@ well as on the redesign.
        partial DMA write and a FIXED DMA read on bank 7 are queued at six
        offsets around the detection. Each run is measured against the same
        run without the load's error and must cost at most 12 cycles, and
-       the worst case is reported (``dr2_dtcm_repair_dma``). Before the
-       control redesign two cases cost 13 cycles (leads 38 and 39 with the
-       DMA bursts queued three cycles before the detection). With the
-       registered replay the worst case is 14 cycles (lead 37, DMA one cycle
-       before the detection), so the test fails.
+       the worst case is reported (``dr2_dtcm_repair_dma``, 11 cycles at
+       lead 34 with the DMA bursts queued one cycle before the detection).
    * - A program TCM error in a bundle that spans two lines, with the next
        bundle spanning the next two
      - Bundle A starts in an even line with its first program word
@@ -2094,8 +2091,10 @@ SRAM macro outputs, and covers that show each bound is reached.
      - at most one requester per bank and cycle, every bank works for exactly
        the granted requesters and the read-modify-write writes, the core
        access and the drain get each of their banks at the row they asked
-       for or none, a held bank goes to nobody else, and no DMA beat waits
-       16 cycles. With ``ldsp_dtcm_ahead_prop``, every core and drain grant
+       for or none, a held bank goes to nobody else, no DMA beat is refused
+       more than 16 times, and a core request inside the banks kept for a replay never
+       loses three decisions in a row. With
+       ``ldsp_dtcm_ahead_prop``, every core and drain grant
        comes from the decision of the cycle before (the core with the bank
        set R asked for, the drain with the banks of the head it saw), a DMA
        beat that won the decision is granted in the next cycle, and every
@@ -2106,11 +2105,19 @@ SRAM macro outputs, and covers that show each bound is reached.
        shows a core request in E1 only for an access that was granted its
        banks from R in the cycle before, with that bank set. The scrubber's
        position moves only on its grant, and its request may drop at any
-       time. Without upsets no read
+       time. Replays (``cm_replay`` with a free bank set) come at least 9
+       cycles apart, the core asks for no bank from ``cm_replay`` for four
+       cycles, and a core request that loses while banks are kept is asked
+       again with the same banks. The flag of an access waiting for older
+       stores rises from six cycles after ``cm_replay`` after a cycle without
+       a core request and falls after one with a request, and a granted drain
+       shows the partial words it was decided with. Without upsets no read
        finds a correctable word and nothing asks for a repair or an
        injection. The ``upsets`` task adds correctable reads and repairs and
        injections, each held until granted and at least 8 cycles after the
-       last of its kind.
+       last of its kind. A repair is asked for only in the cycle after
+       ``cm_replay`` and on a kept bank, and the replayed access of such a
+       replay asks for exactly the kept banks.
    * - Program TCM arbiter (``ldsp_ptcm_arb_prop``)
      - at most one user per line bank and cycle, each bank busy exactly for
        its grants, a two-line read gets both banks at its two rows and

@@ -8,6 +8,7 @@ module ldsp_dtcm (
     input  [ 15:0] ls_core_bank_r,
     output         dt_core_win_r,    // and is granted them
     input          ls_core_req_e1,
+    input          ls_sb_wait_e1,    // access in E1 waits for older stores
     input  [ 15:0] ls_core_bank_e1,
     input  [159:0] ls_core_row_e1,
     output         dt_core_gnt_e1,
@@ -66,7 +67,11 @@ module ldsp_dtcm (
     output       dt_scr_rsp,
     output       dt_scr_ce,
     output       dt_scr_ue,
-    output [6:0] dt_scr_syn
+    output [6:0] dt_scr_syn,
+
+    // REPLAY
+    input        cm_replay,
+    input [15:0] cm_rep_bank
 );
 
   `include "ldsp_params.vh"
@@ -80,6 +85,8 @@ module ldsp_dtcm (
   localparam integer PAIR_W = BANK_W - 1;
   localparam integer ADDR_W = LDSP_DADDR_W;
   localparam [3:0] AGE_LIMIT = 4'd8;  // DMA wait before it outranks the internal repairs
+  localparam [2:0] KEEP_FIRST = 3'd4;  // replayed access requests from this step
+  localparam [2:0] KEEP_LAST = 3'd7;
 
   integer i;
   integer bank;
@@ -129,6 +136,19 @@ module ldsp_dtcm (
   wire [BANKS-1:0] scr_mask = {{(BANKS - 1) {1'b0}}, 1'b1} << scr_dt_bank;
   reg dma_lost_q;
   reg [3:0] dma_age_q;
+
+  // REPLAY RESERVATION
+  reg [2:0] replay_step_q;  // cycles since the replay request
+  reg [BANKS-1:0] replay_bank_q;
+  reg [BANKS-1:0] replay_keep_q;
+  reg [BANKS-1:0] replay_first_q;  // kept from a late partial DMA write in this cycle
+
+  // In the decision before the first kept one, and in that one unless the
+  // access waits for older stores, no read-modify-write starts on the kept
+  // banks, so none holds them past the replayed access's second try.
+  wire replay_early = replay_step_q == KEEP_FIRST - 3'd1 ||
+                      (replay_step_q == KEEP_FIRST && !ls_sb_wait_e1);
+  wire [BANKS-1:0] replay_first = replay_early ? replay_bank_q : {BANKS{1'b0}};
 
   // SLOT CONFLICTS
   // A DMA read waits while one of its banks has a rewrite pending, or a read
@@ -199,7 +219,8 @@ module ldsp_dtcm (
   wire [BANKS-1:0] busy_now = rmw_hold | core_now | core_claim_q | drn_bank_q | side_now;
 
   assign dt_dma_gnt = axi_dt_req && !(|(dma_mask & busy_now)) &&
-                      (dma_gnt_q || (!dma_read_blocked && !(|(dma_part_mask & core_reserved_q))));
+                      (dma_gnt_q || (!dma_read_blocked &&
+                                     !(|(dma_part_mask & (core_reserved_q | replay_first_q)))));
   assign dt_scr_gnt = scr_dt_req && !scr_blocked &&
                       !(|(scr_mask & (busy_now | (axi_dt_req ? dma_mask : {BANKS{1'b0}}))));
 
@@ -239,8 +260,13 @@ module ldsp_dtcm (
   wire [BANKS-1:0] taken_urgent = taken_retry | (drn_urgent_win ? ls_drn_next_bank : {BANKS{1'b0}});
 
   // The core request is formed late in R and ends at the grant and hold flops.
-  wire core_win = ls_core_req_r && !(|(ls_core_bank_r & taken_urgent));
+  // A request inside the banks kept for a replayed access ranks just below
+  // the repair, so every requester between them gives way to it.
+  wire core_inside = replay_keep_q != {BANKS{1'b0}} && !(|(ls_core_bank_r & ~replay_keep_q));
+  wire core_blocked = core_inside ? |(ls_core_bank_r & taken_fix) : |(ls_core_bank_r & taken_urgent);
+  wire core_win = ls_core_req_r && !core_blocked;
   wire [BANKS-1:0] taken_core = taken_urgent | (core_win ? ls_core_bank_r : {BANKS{1'b0}});
+  wire [BANKS-1:0] core_kept = ls_core_req_r && core_inside ? ls_core_bank_r : {BANKS{1'b0}};
 
   // While the core access waits, nothing below it starts a read-modify-write
   // on its banks, so a stream of partial writes cannot hold it off.
@@ -251,8 +277,15 @@ module ldsp_dtcm (
   wire [BANKS-1:0] taken_dma = taken_core | (dma_win ? dma_mask : {BANKS{1'b0}});
   wire drn_win = ls_drn_next_req && !ls_drn_urgent && !(|(ls_drn_next_bank & taken_dma)) &&
                  !(|(ls_drn_next_part & core_reserved));
-  wire dma_win_any = dma_aged_win || dma_retry_win || dma_win;
-  wire drn_win_any = drn_urgent_win || drn_win;
+
+  // Wins that stand, after giving way on kept banks that the core asks for
+  wire dma_gives_way = |(dma_mask & core_kept) || |(dma_part_mask & replay_first);
+  wire [BANKS-1:0] dfix_win_kept = dfix_win & ~core_kept & ~replay_first;
+  wire [BANKS-1:0] sfix_win_kept = sfix_win & ~core_kept & ~replay_first;
+  wire ij_win_kept = ij_win && !(|(ij_mask & (core_kept | replay_first)));
+  wire dma_win_any = (dma_aged_win || dma_retry_win || dma_win) && !dma_gives_way;
+  wire drn_win_any = (drn_urgent_win || drn_win) && !(|(ls_drn_next_bank & core_kept)) &&
+                     !(|(ls_drn_next_part & replay_first));
 
   assign dt_core_win_r = core_win;
 
@@ -271,12 +304,12 @@ module ldsp_dtcm (
       drn_gnt_q <= drn_win_any;
       drn_bank_q <= drn_win_any ? ls_drn_next_bank : {BANKS{1'b0}};
       rep_gnt_q <= rep_win;
-      ij_gnt_q <= ij_win;
+      ij_gnt_q <= ij_win_kept;
       dma_gnt_q <= dma_win_any;
       core_claim_q <= core_win ? ls_core_bank_r : {BANKS{1'b0}};
       core_reserved_q <= core_reserved;
-      dfix_gnt_q <= dfix_win;
-      sfix_gnt_q <= sfix_win;
+      dfix_gnt_q <= dfix_win_kept;
+      sfix_gnt_q <= sfix_win_kept;
     end
   end
 
@@ -295,6 +328,40 @@ module ldsp_dtcm (
       dma_lost_q <= dma_next && !dma_win_any && (dma_lost_q || |(dma_mask & core_drain_owned));
       if (!dma_waiting) dma_age_q <= 4'd0;
       else if (dma_age_q != AGE_LIMIT) dma_age_q <= dma_age_q + 4'd1;
+    end
+  end
+
+  // REPLAY RESERVATION UPDATE
+  // The replayed bundle reaches R four cycles after cm_replay, or five when
+  // its fetch waits. Its banks are kept from the decision of that first cycle
+  // until the access wins them, and at most until KEEP_LAST, so a replay
+  // without a data access cannot keep them longer. The repair and any write
+  // granted before KEEP_FIRST have written by the third kept decision, and
+  // the last step covers an access that arrives late behind a write granted
+  // in the cycle before it asked. While the access waits for older stores the
+  // count stays at KEEP_FIRST, so it has the whole reservation after it asks.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_step_q  <= 3'd0;
+      replay_bank_q  <= {BANKS{1'b0}};
+      replay_keep_q  <= {BANKS{1'b0}};
+      replay_first_q <= {BANKS{1'b0}};
+    end else if (cm_replay) begin
+      replay_first_q <= {BANKS{1'b0}};
+      replay_step_q  <= 3'd1;
+      replay_bank_q  <= cm_rep_bank;
+      replay_keep_q  <= {BANKS{1'b0}};
+    end else if (replay_step_q >= KEEP_FIRST && core_win) begin
+      replay_first_q <= replay_first;
+      replay_step_q  <= 3'd0;
+      replay_keep_q  <= {BANKS{1'b0}};
+    end else begin
+      replay_first_q <= replay_first;
+      if (replay_step_q >= KEEP_FIRST && ls_sb_wait_e1) replay_step_q <= KEEP_FIRST;
+      else if (replay_step_q == KEEP_LAST) replay_step_q <= 3'd0;
+      else if (replay_step_q != 3'd0) replay_step_q <= replay_step_q + 3'd1;
+      if (replay_step_q == KEEP_FIRST - 3'd1) replay_keep_q <= replay_bank_q;
+      else if (replay_step_q == KEEP_LAST && !ls_sb_wait_e1) replay_keep_q <= {BANKS{1'b0}};
     end
   end
 
