@@ -108,7 +108,8 @@ Ports
    * - ``pready``
      - out
      - 1
-     - Always 1, so every transfer takes two cycles
+     - Low in reset and in the first cycle after it, and 1 otherwise, so a
+       transfer out of reset takes two cycles
    * - ``pslverr``
      - out
      - 1
@@ -145,7 +146,7 @@ Inputs are sampled on the rising edge of ``clk``. ``irq_i``, ``halt_i`` and
 ``run_i`` pass through two-flop synchronizers and may change at any time, so
 they act two to three cycles after they change. Every other input must meet
 setup and hold to ``clk``. Outputs change only after a rising edge of
-``clk``, except ``pready``.
+``clk``.
 
 The core is timed (``syn/ldsp_core.sdc``) with 40 % of the period on each
 side left to the SoC fabric and with 0.3 ns of clock uncertainty. The delays
@@ -176,8 +177,8 @@ Reset asserts asynchronously when ``rst_n`` goes low and must be released
 synchronously with ``clk``. While ``rst_n`` is low:
 
 * every AXI ready and valid output is low, so no AXI transfer is accepted
-* ``pready`` stays 1, but APB writes are ignored and reads return 0 without
-  PSLVERR
+* ``pready`` is low, so an APB transfer waits in its access phase and
+  changes nothing
 * ``halted_o`` is 1 and ``err_irq_o`` and ``fatal_o`` are 0
 
 Reset halts the core, clears the pipeline, the store buffer, all control
@@ -192,10 +193,11 @@ counts as a rising edge after reset and starts the core.
 
 ``rst_n`` is the AXI ARESETn of the port. The AXI master and the path to the
 port must be reset with the core, and bursts in progress when reset asserts
-are lost without a response. The AXI ready outputs rise at the first rising
-edge of ``clk`` after ``rst_n`` is released. An AXI transfer presented in the
-first cycle after reset waits until then and is handled normally. APB is ready in that first
-cycle.
+are lost without a response. The AXI ready outputs and ``pready`` rise at the
+first rising edge of ``clk`` after ``rst_n`` is released. An AXI transfer
+presented in the first cycle after reset waits until then and is handled
+normally. So does an APB transfer whose access phase falls in reset or in
+that first cycle, and it reads the registers as reset left them.
 
 Run and halt
 ------------
@@ -224,10 +226,11 @@ it.
 APB registers
 -------------
 
-Every transfer completes in its access phase without wait states. A read
-returns the register as it stood in the setup phase. A read of
-an offset not listed below returns PSLVERR with PRDATA 0. A write to such an offset or to a read-only
-register returns PSLVERR and has no effect. Write-only registers read as 0
+Out of reset every transfer completes in its access phase without wait
+states. A read returns the register as it stood in the setup phase. A read of
+an offset not listed below returns PSLVERR with PRDATA 0. A write to such an
+offset or to a read-only register returns PSLVERR and has no effect.
+Write-only registers read as 0
 without error.
 
 .. list-table::

@@ -45,7 +45,7 @@ endtask
 task automatic apb_read(logic [11:0] addr, output logic [31:0] data, output bit slverr);
   do_args[0] = int'(addr);
   do_service(DO_APB_READ);
-  data = do_data;
+  data   = do_data;
   slverr = do_slverr;
 endtask
 
@@ -152,8 +152,8 @@ task automatic apb_expect_all(logic [31:0] expected[$], string when);
     bit slverr;
     apb_read(apb_map[i].offset, data, slverr);
     check(!slverr, $sformatf("%s: read of %s answered PSLVERR", when, apb_map[i].name));
-    check(data === expected[i], $sformatf("%s: %s reads %08h, expected %08h", when,
-                                          apb_map[i].name, data, expected[i]));
+    check(data === expected[i], $sformatf(
+          "%s: %s reads %08h, expected %08h", when, apb_map[i].name, data, expected[i]));
   end
 endtask
 
@@ -214,8 +214,8 @@ task automatic test_apb_map();
   apb_expect(LDSP_APB_INJ_ARM, 32'h0);
   /* verilator unroll_disable */
   foreach (apb_map[i])
-  if (apb_map[i].offset >= LDSP_APB_INJ_ARRAY && apb_map[i].offset <= LDSP_APB_INJ_MASK1)
-    apb_write(apb_map[i].offset, 32'h0);
+    if (apb_map[i].offset >= LDSP_APB_INJ_ARRAY && apb_map[i].offset <= LDSP_APB_INJ_MASK1)
+      apb_write(apb_map[i].offset, 32'h0);
   apb_write(LDSP_APB_BOOT, 32'h0);
 
   // the walks ran for a few words while enabled, so SCRUB_STAT keeps their positions
@@ -247,8 +247,8 @@ task automatic test_apb_map();
     if (apb_find(12'(offset)) >= 0) continue;
     unmapped++;
     apb_read(12'(offset), data, slverr);
-    check(slverr && data === 32'h0,
-          $sformatf("read of unmapped %03h: PSLVERR %0b, PRDATA %08h", offset, slverr, data));
+    check(slverr && data === 32'h0, $sformatf(
+          "read of unmapped %03h: PSLVERR %0b, PRDATA %08h", offset, slverr, data));
     apb_write_raw(12'(offset), $urandom | 32'h3, slverr);
     check(slverr, $sformatf("write to unmapped %03h gave no PSLVERR", offset));
   end
@@ -276,7 +276,7 @@ task automatic apb_first_access(bit write, logic [11:0] addr, logic [31:0] wdata
   u_apb.penable = 1'b1;
   @(posedge clk);
   check(pready === 1'b1, "PREADY low in the access phase right after reset");
-  rdata = prdata;
+  rdata  = prdata;
   slverr = pslverr;
   #1;
   u_apb.psel = 1'b0;
@@ -289,6 +289,43 @@ task automatic apb_hold_reset(int cycles);
   rst_n = 1'b0;
   iss_check_on = 0;
   repeat (cycles) @(posedge clk);
+endtask
+
+// ACCESS STARTED IN RESET
+// The transfer waits with PREADY low while reset is held and in the first cycle after the
+// release, and is served at the edge after that.
+task automatic apb_reset_access(bit write, logic [11:0] addr, logic [31:0] wdata, int cycles,
+                                output logic [31:0] rdata, output bit slverr);
+  int waited = 0;
+  apb_hold_reset(1);
+  #1;
+  u_apb.psel = 1'b1;
+  u_apb.penable = 1'b0;
+  u_apb.pwrite = write;
+  u_apb.paddr = addr;
+  u_apb.pwdata = wdata;
+  @(posedge clk);
+  #1;
+  u_apb.penable = 1'b1;
+  repeat (cycles) begin
+    @(posedge clk);
+    check(pready === 1'b0, "PREADY high while reset is held");
+  end
+  #1;
+  rst_n = 1'b1;
+  iss_reset(boot_pc);
+  do begin
+    @(posedge clk);
+    waited++;
+  end while (pready !== 1'b1 && waited < 4);
+  check(waited == 2, $sformatf(
+        "transfer started in reset ended %0d cycles after the release", waited));
+  rdata  = prdata;
+  slverr = pslverr;
+  #1;
+  u_apb.psel = 1'b0;
+  u_apb.penable = 1'b0;
+  u_apb.pwrite = 1'b0;
 endtask
 
 task automatic test_apb_first_cycle();
@@ -304,14 +341,13 @@ task automatic test_apb_first_cycle();
   load_program();
   load_data();
 
-  // writes and reads during reset are ignored
-  #1 rst_n = 1'b0;
-  apb_write_raw(LDSP_APB_BOOT, 32'h0000_0100, slverr);
-  check(!slverr, "write during reset answered PSLVERR");
-  apb_read(LDSP_APB_ID, data, slverr);
-  check(!slverr && data === 32'h0, $sformatf("read of ID during reset gave %08h", data));
-  #1 rst_n = 1'b1;
-  apb_expect(LDSP_APB_BOOT, 32'h0);
+  // a write of BOOT and a read of ID started in reset wait for its end
+  apb_reset_access(1'b1, LDSP_APB_BOOT, 32'h0000_0100, 3, data, slverr);
+  check(!slverr, "write started in reset answered PSLVERR");
+  apb_expect(LDSP_APB_BOOT, 32'h0000_0100);
+  apb_reset_access(1'b0, LDSP_APB_ID, 32'h0, 2, data, slverr);
+  check(!slverr && data === LDSP_ID_VALUE, $sformatf("read of ID started in reset gave %08h", data
+        ));
 
   // a read of ID, then a write of BOOT, each in the first cycle after reset
   apb_hold_reset(3);
@@ -370,9 +406,10 @@ task automatic test_apb_reset_scrub();
   load_data();
   /* verilator unroll_disable */
   for (int offset = 0; offset < 16; offset++) begin
-    logic [31:0] data = {iss_dmem[4*word+3], iss_dmem[4*word+2], iss_dmem[4*word+1],
-                         iss_dmem[4*word]};
-    logic [38:0] clean = {secded_check(32, {32'h0, data})[6:0], data};
+    logic [31:0] data = {
+      iss_dmem[4*word+3], iss_dmem[4*word+2], iss_dmem[4*word+1], iss_dmem[4*word]
+    };
+    logic [38:0] clean = {secded_check(32, {32'h0, data}) [6:0], data};
     logic [38:0] seen;
     int waited = 0;
     flip_dtcm(word, flip);
@@ -387,9 +424,13 @@ task automatic test_apb_reset_scrub();
     iss_reset(boot_pc);
     read_data_now();
     seen = dtcm_seen[word];
-    check(seen === clean || seen === (clean ^ flip),
-          $sformatf("reset %0d cycles into the walk of word %0d left %010h (clean %010h)", offset,
-                    word, seen, clean));
+    check(seen === clean || seen === (clean ^ flip), $sformatf(
+          "reset %0d cycles into the walk of word %0d left %010h (clean %010h)",
+          offset,
+          word,
+          seen,
+          clean
+          ));
     apb_expect(LDSP_APB_SCRUB_CTRL, 32'h0);
     apb_expect(LDSP_APB_SCRUB_STAT, 32'h0);
     apb_expect(APB_SCRUB_PASS, 32'h0);
@@ -403,8 +444,8 @@ task automatic test_apb_reset_scrub();
   apb_write(LDSP_APB_SCRUB_CTRL, 32'h0000_0001);
   repeat (30) @(posedge clk);
   apb_read(LDSP_APB_SCRUB_STAT, stat, slverr);
-  check(stat[13:0] >= 14'd20 && stat[13:0] <= 14'd40,
-        $sformatf("DPOS %0d 30 cycles after the enable that followed reset", stat[13:0]));
+  check(stat[13:0] >= 14'd20 && stat[13:0] <= 14'd40, $sformatf(
+        "DPOS %0d 30 cycles after the enable that followed reset", stat[13:0]));
   repeat (40) @(posedge clk);
   apb_write(LDSP_APB_SCRUB_CTRL, 32'h0);
   apb_expect(LDSP_APB_ERRCNT0 + 4 * LDSP_ARR_DTCM, 32'h1);
@@ -420,8 +461,9 @@ task automatic test_apb_reset_inject();
   asm_prologue();
   /* verilator unroll_disable */
   for (int i = 0; i < 40; i++)
-  void'(asm_b4(asm_addi(10, 10, 1), asm_lw(11, 8, 4 * (i % 8)), asm_vmac(0, 1, 2),
-               asm_vadd(3, 3, 4)));
+    void'(asm_b4(
+        asm_addi(10, 10, 1), asm_lw(11, 8, 4 * (i % 8)), asm_vmac(0, 1, 2), asm_vadd(3, 3, 4)
+    ));
   asm_end();
 
   // a PIPE injection armed while halted does not survive reset
@@ -437,8 +479,8 @@ task automatic test_apb_reset_inject();
   reset_core(2);
   /* verilator unroll_disable */
   foreach (apb_map[i])
-  if (apb_map[i].offset >= LDSP_APB_INJ_ARRAY && apb_map[i].offset <= LDSP_APB_INJ_ARM)
-    apb_expect(apb_map[i].offset, 32'h0);
+    if (apb_map[i].offset >= LDSP_APB_INJ_ARRAY && apb_map[i].offset <= LDSP_APB_INJ_ARM)
+      apb_expect(apb_map[i].offset, 32'h0);
   clear_trace();
   iss_check_on = 1;
   start_core();
@@ -456,8 +498,8 @@ task automatic test_apb_reset_inject();
     logic [38:0] seen;
     reset_core();
     load_data();
-    data = {iss_dmem[4*word+3], iss_dmem[4*word+2], iss_dmem[4*word+1], iss_dmem[4*word]};
-    clean = {secded_check(32, {32'h0, data})[6:0], data};
+    data  = {iss_dmem[4*word+3], iss_dmem[4*word+2], iss_dmem[4*word+1], iss_dmem[4*word]};
+    clean = {secded_check(32, {32'h0, data}) [6:0], data};
     apb_write(LDSP_APB_INJ_ARRAY, {28'h0, LDSP_ARR_DTCM});
     apb_write(LDSP_APB_INJ_INDEX, 32'(4 * word));
     apb_write(LDSP_APB_INJ_MASK0, mask[31:0]);
@@ -474,9 +516,8 @@ task automatic test_apb_reset_inject();
     repeat (3) @(posedge clk);
     read_data_now();
     seen = dtcm_seen[word];
-    check(seen === clean || seen === (clean ^ mask),
-          $sformatf("reset %0d cycles after arming left %010h (clean %010h)", offset, seen,
-                    clean));
+    check(seen === clean || seen === (clean ^ mask), $sformatf(
+          "reset %0d cycles after arming left %010h (clean %010h)", offset, seen, clean));
     apb_expect(LDSP_APB_INJ_ARM, 32'h0);
     apb_expect(LDSP_APB_ERRCNT0 + 4 * LDSP_ARR_DTCM, 32'h0);
   end

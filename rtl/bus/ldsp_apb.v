@@ -61,10 +61,21 @@ module ldsp_apb (
   localparam integer CNT_STALLS = 13;
   localparam integer CNT_REPLAYS = 14;
 
-  wire setup = psel & ~penable;
-  wire write_access = psel & penable & pwrite;
+  // READY
+  // PREADY leaves a flop that reset clears, so a transfer waits in its access
+  // phase until the first edge after the release and is then served normally.
+  reg ready_q;
 
-  assign pready = 1'b1;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ready_q <= 1'b0;
+    else ready_q <= 1'b1;
+  end
+
+  assign pready = ready_q;
+
+  wire setup = psel & ~penable;
+  wire waiting = psel & penable & ~ready_q;
+  wire write_access = psel & penable & pwrite & ready_q;
 
   // ADDRESS DECODE
   wire [11:0] errcnt_offset = paddr - LDSP_APB_ERRCNT0;
@@ -160,12 +171,13 @@ module ldsp_apb (
 
   // RESPONSE
   // Read data and the error flag are captured in the setup phase, so both are
-  // registered when the access phase samples them.
+  // registered when the access phase samples them. A transfer that waited out
+  // the reset captures them at the edge that raises PREADY.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prdata  <= 32'd0;
       pslverr <= 1'b0;
-    end else if (setup) begin
+    end else if (setup || waiting) begin
       prdata  <= (pwrite || !read_ok) ? 32'd0 : read_data;
       pslverr <= pwrite ? ~write_ok : ~read_ok;
     end

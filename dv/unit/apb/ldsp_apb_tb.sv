@@ -187,9 +187,8 @@ module ldsp_apb_tb;
   // ONE TRANSFER
   // Drives setup and access on falling edges and checks the response in the
   // access phase and the pulses in the cycle after it.
-  task automatic transfer(bit write, logic [11:0] addr, logic [31:0] data, bit idle_after);
-    logic [31:0] expected;
-    bit ok;
+  task automatic setup_phase(bit write, logic [11:0] addr, logic [31:0] data, output bit ok,
+                             output logic [31:0] expected);
     psel    = 1'b1;
     penable = 1'b0;
     pwrite  = write;
@@ -201,6 +200,10 @@ module ldsp_apb_tb;
     if (reg_we !== 7'd0) fail($sformatf("register strobes %b in the setup phase", reg_we));
     @(negedge clk);
     penable = 1'b1;
+  endtask
+
+  task automatic access_phase(bit write, logic [11:0] addr, logic [31:0] data, bit ok,
+                              logic [31:0] expected, bit idle_after);
     #1;
     if (reg_we !== (write ? strobe_ref(addr) : 7'd0))
       fail($sformatf("%s %h: register strobes %b", write ? "write" : "read", addr, reg_we));
@@ -228,30 +231,34 @@ module ldsp_apb_tb;
     if (apb_boot !== boot_ref) fail($sformatf("boot output %h, expected %h", apb_boot, boot_ref));
   endtask
 
-  // A transfer with reset held: no response, no strobe and no pulse.
-  task automatic reset_transfer(bit write, logic [11:0] addr, logic [31:0] data);
-    psel    = 1'b1;
-    penable = 1'b0;
-    pwrite  = write;
-    paddr   = addr;
-    pwdata  = data;
-    @(negedge clk);
-    penable = 1'b1;
+  task automatic transfer(bit write, logic [11:0] addr, logic [31:0] data, bit idle_after);
+    logic [31:0] expected;
+    bit ok;
+    setup_phase(write, addr, data, ok, expected);
+    access_phase(write, addr, data, ok, expected, idle_after);
+  endtask
+
+  // A transfer started with reset held waits with PREADY low, moving nothing,
+  // and is served once reset has ended.
+  task automatic reset_transfer(bit write, logic [11:0] addr, logic [31:0] data, int cycles);
+    logic [31:0] expected;
+    bit ok;
+    rst_n = 1'b0;
+    boot_ref = '0;
+    setup_phase(write, addr, data, ok, expected);
+    repeat (cycles) begin
+      #1;
+      if (pready) fail($sformatf("in reset, %s %h saw PREADY", write ? "write" : "read", addr));
+      if (reg_we !== 7'd0) fail($sformatf("register strobes %b in reset", reg_we));
+      if (apb_run_req || apb_halt_req || apb_elog_clr != 0 || apb_cnt_clr != 0 || apb_boot != 0)
+        fail("control output moved in reset");
+      @(negedge clk);
+    end
+    rst_n = 1'b1;
     #1;
-    if (pslverr !== 1'b0 || prdata !== 32'd0 || !pready)
-      fail($sformatf(
-           "in reset, %s %h answered PSLVERR %b PRDATA %h",
-           write ? "write" : "read",
-           addr,
-           pslverr,
-           prdata
-           ));
+    if (pready) fail("PREADY high before the first edge after reset");
     @(negedge clk);
-    psel    = 1'b0;
-    penable = 1'b0;
-    #1;
-    if (apb_run_req || apb_halt_req || apb_elog_clr != 0 || apb_cnt_clr != 0 || apb_boot != 0)
-      fail("control output moved in reset");
+    access_phase(write, addr, data, ok, expected, 1'b1);
   endtask
 
   initial begin
@@ -286,18 +293,14 @@ module ldsp_apb_tb;
     end
 
     // RESET
-    // Transfers while in reset read 0 without PSLVERR and write nothing, and
-    // a transfer that starts in the first cycle after reset is served.
     transfer(1'b1, 12'h00c, 32'h0000_1234, 1'b1);
     @(negedge clk);
-    rst_n = 1'b0;
-    boot_ref = '0;
-    reset_transfer(1'b1, 12'h00c, 32'h0000_4444);
-    reset_transfer(1'b0, 12'h000, 32'd0);
-    reset_transfer(1'b0, 12'h0ff, 32'd0);
-    reset_transfer(1'b1, 12'h000, 32'd1);
-    reset_transfer(1'b1, 12'h0d0, 32'd1);
-    rst_n = 1'b1;
+    reset_transfer(1'b1, 12'h00c, 32'h0000_4444, 3);
+    reset_transfer(1'b0, 12'h000, 32'd0, 1);
+    reset_transfer(1'b0, 12'h0ff, 32'd0, 2);
+    reset_transfer(1'b1, 12'h000, 32'd1, 1);
+    reset_transfer(1'b1, 12'h0d0, 32'd1, 4);
+    reset_transfer(1'b1, 12'h004, 32'd3, 2);
     transfer(1'b0, 12'h00c, 32'd0, 1'b0);
     transfer(1'b1, 12'h0d0, 32'd1, 1'b0);
     transfer(1'b1, 12'h008, 32'd1, 1'b1);
