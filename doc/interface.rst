@@ -5,8 +5,7 @@ The core (``ldsp_core``) is seen from outside through five groups of ports:
 a 64-bit AXI4 slave that gives DMA access to both tightly coupled memories,
 a 32-bit APB slave for control and status, eight interrupt lines, the halt and
 run lines, and three status outputs. One clock (``clk``, 64 MHz) runs the
-whole block and one active-low asynchronous reset (``rst_n``) resets all of
-it. The program that runs on the core is loaded into the program TCM over AXI
+whole block and one active-low reset (``rst_n``) resets all of it. The program that runs on the core is loaded into the program TCM over AXI
 while the core is halted.
 
 Ports
@@ -27,7 +26,8 @@ Ports
    * - ``rst_n``
      - in
      - 1
-     - Asynchronous assertion, release synchronous to ``clk``
+     - Active-low reset, release synchronous to ``clk``. The ports see it at
+       once and the core at a later edge (see Reset).
    * - ``s_axi_awid``
      - in
      - AXI_ID_W
@@ -108,8 +108,9 @@ Ports
    * - ``pready``
      - out
      - 1
-     - Low in reset and in the first cycle after it, and 1 otherwise, so a
-       transfer out of reset takes two cycles
+     - Low from the fall of ``rst_n`` until the third rising edge of ``clk``
+       after its release, and 1 otherwise, so a transfer out of reset takes
+       two cycles
    * - ``pslverr``
      - out
      - 1
@@ -146,12 +147,12 @@ Inputs are sampled on the rising edge of ``clk``. ``irq_i``, ``halt_i`` and
 ``run_i`` pass through two-flop synchronizers and may change at any time, so
 they act two to three cycles after they change. Every other input must meet
 setup and hold to ``clk``. Outputs change only after a rising edge of
-``clk``.
+``clk``, except when ``rst_n`` falls.
 
 The core is timed (``syn/ldsp_core.sdc``) with 40 % of the period on each
 side left to the SoC fabric and with 0.3 ns of clock uncertainty. The delays
-count from the rising edge of ``clk`` at the clock port of the core, and the
-release of ``rst_n`` is timed as recovery and removal against them.
+count from the rising edge of ``clk`` at the clock port of the core, and
+``rst_n`` is timed against them like the other inputs.
 
 .. list-table::
    :header-rows: 1
@@ -173,31 +174,44 @@ release of ``rst_n`` is timed as recovery and removal against them.
 Reset
 -----
 
-Reset asserts asynchronously when ``rst_n`` goes low and must be released
-synchronously with ``clk``. While ``rst_n`` is low:
+The core is reset from a copy of ``rst_n`` that two flops without reset take
+at rising edges of ``clk``. The core state therefore clears at the second
+rising edge after ``rst_n`` falls, or at the third when the fall comes inside
+the setup window of the first, and the core leaves reset at the second rising
+edge after ``rst_n`` is released. ``clk`` must run while ``rst_n`` is low,
+``rst_n`` must stay low for at least two rising edges, and its release must
+be synchronous with ``clk``.
+
+The ports see reset as soon as ``rst_n`` falls. From then until the core
+leaves reset:
 
 * every AXI ready and valid output is low, so no AXI transfer is accepted
 * ``pready`` is low, so an APB transfer waits in its access phase and
   changes nothing
 * ``halted_o`` is 1 and ``err_irq_o`` and ``fatal_o`` are 0
 
+Until its state clears, the core runs on as before. Bundles can commit, the
+store buffer drains, and DMA beats taken before the fall are written.
+
 Reset halts the core, clears the pipeline, the store buffer, all control
 registers, the error log, the trap record, the error counters and the
 performance counters, and sets BOOT to 0. The scalar registers, vector
 registers and accumulators are cleared to zero with valid check bits. The
-contents of both TCMs are not changed and are undefined after power-up, so
-software writes every word before reading it. A read-modify-write in progress
-on a TCM bank when reset asserts is abandoned, and the word keeps its old
+contents of both TCMs are not changed by reset and are undefined after
+power-up, so software writes every word before reading it. A TCM write that a
+macro takes at or before the edge at which the core state clears is done
+whole, with valid check bits. A later write, the write of a read-modify-write
+whose read is done included, is not started, and its word keeps its old
 value. The synchronizers clear to 0, so ``run_i`` held high through reset
 counts as a rising edge after reset and starts the core.
 
 ``rst_n`` is the AXI ARESETn of the port. The AXI master and the path to the
 port must be reset with the core, and bursts in progress when reset asserts
 are lost without a response. The AXI ready outputs and ``pready`` rise at the
-first rising edge of ``clk`` after ``rst_n`` is released. An AXI transfer
-presented in the first cycle after reset waits until then and is handled
-normally. So does an APB transfer whose access phase falls in reset or in
-that first cycle, and it reads the registers as reset left them.
+third rising edge of ``clk`` after ``rst_n`` is released. An AXI transfer
+presented before then waits and is handled normally. So does an APB transfer
+whose access phase falls in reset or before that edge, and it reads the
+registers as reset left them.
 
 Run and halt
 ------------

@@ -151,10 +151,13 @@ Weaknesses found
   E2 for the accumulators, the end of E1 for the data TCM). A design that
   read a word at another point would show as a log or silent run, not as a
   pass.
-- A reset edge inside the setup window of an SRAM macro, in the cycle in which
-  a read-modify-write writes, can leave that word undefined. Outside that
-  window the write is abandoned and the word keeps its old value, as the
-  interface specification states.
+- When ``rst_n`` falls inside the setup window of a rising edge of ``clk``, an
+  AXI or APB handshake at that edge can be taken in part, because the gated
+  ready outputs and the master's own valid change asynchronously. If the
+  first synchronizer flop also misses the fall, the core reset comes one
+  edge later, and a DMA beat taken in part can be written to the TCM before
+  it, with valid check bits, at the row of its captured address. Zero-delay
+  simulation cannot show this.
 - The commit checker fails a bundle that commits while an enabled interrupt
   has been pending for more than six cycles. A replay holds interrupts for up
   to nine cycles, so ``ctrl_replay_hold`` raises its interrupt three cycles

@@ -1263,6 +1263,40 @@ Building the models settled these points:
 * Absent upsets, fetch never loses the aligner's line. The restart on a miss
   is only a recovery path, and it reloads the fetch counts from the aligner.
 
+Reset
+-----
+
+The core reset (``core_rst_n``) leaves the second of two flops without reset
+in ``ldsp_reset_sync`` that sample ``rst_n``. It asserts and releases just
+after a rising edge of ``clk``, so every flop of the core changes only after
+an edge, although each is still an asynchronously reset flop. A TCM macro
+therefore sees stable inputs at every edge, also at the edge where reset
+asserts, and a write that it takes is done whole on its own row. Registering
+every macro input instead would cost the two-cycle taken branch, because the
+taken decision in R selects the program TCM address in the same cycle.
+
+The ports must close as soon as ``rst_n`` falls, two edges before the core
+reset. The port reset (``port_rst_n``) is ``rst_n`` gated with the core reset,
+so it asserts at once and releases with the core. It clears:
+
+* the AXI port flop (``live_q``) that gates every AXI ready and valid output
+  and, through them, every handshake inside the port
+* the APB slave, whose ``pready`` flop falls at once
+* ``halted_o``, ``err_irq_o`` and ``fatal_o``, which it gates directly
+
+No flop cleared by the port reset drives a macro input. ``make elab`` asserts
+this on the flattened core. It counts the 38 macros, selects the input cone
+of their ``A_MEN``, ``A_WEN``, ``A_REN``, ``A_ADDR``, ``A_DIN`` and ``A_BM``
+pins up to the flops, and fails when the cone holds a flop whose
+asynchronous reset is reached from ``rst_n`` through logic, or holds
+``rst_n`` itself. Before this reset scheme, that cone held 458 flops cleared
+directly by ``rst_n``.
+
+Recovery and removal at the core flops are timed from the synchronizer flop.
+The assertion must also settle at the macro inputs before the next edge,
+which ``make unit-timing`` and the sign-off script report as ``reset-setup``
+and ``reset-hold``.
+
 Cycle budgets
 -------------
 

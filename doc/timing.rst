@@ -73,7 +73,10 @@ change 0.1 ns after the clock at the earliest, the clock-to-output of a flop
 at the fast corner. Every receiving unit therefore repairs its own hold from
 0.1 ns. The 0.5 ns between departure and arrival is left for the wire
 between units. Inputs are driven by ``sg13g2_buf_4`` and outputs load
-0.02 pF. The reset is timed like any other input, as recovery and removal.
+0.02 pF. The reset of a unit leaves the reset synchronizer and is timed like
+any other input, as recovery and removal. The APB slave and the port reset
+of the AXI slave follow the ``rst_n`` pin through one gate and take the core
+port budget instead.
 
 Port delays count from the clock at a flop of the unit (``-reference_pin``),
 not from the clock port. The other units have clock trees too, and a delay
@@ -102,10 +105,9 @@ operands, so the split begins at the register indices of decode:
 The TCM read data is not a control signal, but it leaves a macro 7.3 ns to
 7.5 ns after the clock and is only captured or checked in the next unit, so
 it gets a budget of its own. ``syn/ldsp_core.sdc`` keeps the budgets of the
-whole core, with 6.25 ns (max) and 0.5 ns (min) on every port, the reset
-timed as recovery and removal, and a false path from the interrupt, halt and
-run inputs, which enter only through the two-flop synchronizer
-``ldsp_sync``.
+whole core, with 6.25 ns (max) and 0.5 ns (min) on every port, ``rst_n``
+included, and a false path from the interrupt, halt and run inputs, which
+enter only through the two-flop synchronizer ``ldsp_sync``.
 
 Unit timing
 -----------
@@ -132,6 +134,11 @@ budgets of this one. It writes ``summary.txt`` and the full paths in
   to flop, flop to output, input to output) and of the reset, with its start
   and end point and the number of cells between them. A flop or macro output
   is a start point, a flop or macro input an end point.
+- The lines ``reset-setup`` and ``reset-hold`` give the worst path from
+  ``rst_n`` through the clear pins of the flops to an SRAM macro input. The
+  reset asserts at an edge, and the macro must see these inputs settled at
+  the next one. Paths through clear pins are searched for these lines only,
+  because a flop held in reset ignores its D input.
 
 Note that an input-to-output path between two ordinary ports cannot meet the
 budgets (it arrives at 5.5 ns and must leave by 5.0 ns), because such a path

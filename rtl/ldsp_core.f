@@ -3,6 +3,7 @@ rtl/common/ldsp_fifo.v
 rtl/common/ldsp_secded_dec.v
 rtl/common/ldsp_secded_enc.v
 rtl/common/ldsp_sram_1p.v
+rtl/common/ldsp_reset_sync.v
 rtl/common/ldsp_sync.v
 rtl/front/ldsp_align.v
 rtl/front/ldsp_fetch.v

@@ -12,8 +12,11 @@ set_input_delay -clock clk -min 0.5 $inputs
 set_output_delay -clock clk -max 6.25 [all_outputs]
 set_output_delay -clock clk -min 0.5 [all_outputs]
 
-# The reset is released synchronously by the SoC reset controller, so its
-# release is timed as recovery and removal against these delays.
+# The SoC reset controller releases rst_n synchronously. Its release is timed
+# into the reset synchronizer and through the port gating to the outputs, and
+# as recovery and removal at the port flops that it clears at once. The core
+# reset leaves a flop of ldsp_reset_sync, so recovery and removal at every
+# other flop are timed from clk with no constraint of their own.
 set_input_delay -clock clk -max 6.25 [get_ports rst_n]
 set_input_delay -clock clk -min 0.5 [get_ports rst_n]
 

@@ -48,4 +48,28 @@ foreach corner $::env(CORNERS) {
       [expr {[$worst slack] * 1e9}] $total $failing [get_full_name [$worst pin]]]
   }
 }
+
+# RESET ASSERTION AT THE MACROS
+# The core reset asserts at a clock edge, and every macro input that it
+# changes must settle before the next edge. Paths through the clear pins are
+# searched for these lines alone, because a flop held in reset ignores its D.
+set macro_inputs {}
+foreach pattern {A_MEN A_WEN A_REN A_ADDR* A_DIN* A_BM*} {
+  lappend macro_inputs {*}[get_pins -quiet -hierarchical */$pattern]
+}
+set ::sta_preset_clear_arcs_enabled 1
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    set ends [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1 \
+      -endpoint_path_count 1 -through [get_pins -hierarchical */RESET_B] -to $macro_inputs]
+    if {[llength $ends] == 0} {
+      puts $report "$corner reset $check no path"
+      continue
+    }
+    set worst [lindex $ends 0]
+    puts $report [format "%s reset %s worst %.3f end %s" $corner $check \
+      [expr {[$worst slack] * 1e9}] [get_full_name [$worst pin]]]
+  }
+}
+set ::sta_preset_clear_arcs_enabled 0
 close $report

@@ -38,10 +38,19 @@ proc ldsp_ports {ports input_max input_min output_max output_min} {
 set inputs [delete_from_list [all_inputs] [get_ports clk]]
 ldsp_ports [concat $inputs [all_outputs]] 5.5 0.1 10.625 0.0
 
+# RESET
+# The core reset leaves a flop of the reset synchronizer, so the ordinary
+# input budget above times its recovery and removal in every unit. The port
+# reset of the AXI slave and the reset of the APB slave follow the rst_n pin
+# through one gate and take the budget of the core port.
+if {[llength [get_ports -quiet psel]]} {
+  ldsp_ports [get_ports rst_n] 6.25 0.5 6.25 0.5
+}
+
 # CORE PORTS
 # A unit port that is also a port of the core keeps the budget of the core SDC.
-ldsp_ports [get_ports -quiet {s_axi_* psel penable pwrite paddr pwdata prdata pready pslverr}] \
-  6.25 0.5 6.25 0.5
+ldsp_ports [get_ports -quiet {s_axi_* port_rst_n psel penable pwrite paddr pwdata prdata pready \
+  pslverr}] 6.25 0.5 6.25 0.5
 
 # LATE PATHS BETWEEN UNITS
 # An output on such a path must leave by the given time and its input arrives

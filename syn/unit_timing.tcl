@@ -130,4 +130,30 @@ foreach {name range} $groups {
   close $paths
   report_checks -path_delay max -group_path_count 1 -fields {fanout} -digits 3 {*}$range >> $out/paths.txt
 }
+
+# RESET ASSERTION AT THE MACROS
+# The reset asserts at a clock edge, and every macro input that it changes
+# must settle before the next edge. Paths through the clear pins of the flops
+# are searched for this line alone, because a flop held in reset ignores its
+# D and would only add false paths to the groups above.
+set macro_inputs {}
+foreach pattern {A_MEN A_WEN A_REN A_ADDR* A_DIN* A_BM*} {
+  lappend macro_inputs {*}[get_pins -quiet -hierarchical */$pattern]
+}
+if {[llength $macro_inputs] && [llength [get_ports -quiet rst_n]]} {
+  set ::sta_preset_clear_arcs_enabled 1
+  foreach {check delay} {setup max hold min} {
+    set ends [find_timing_paths -path_delay $delay -group_path_count 1 -endpoint_path_count 1 \
+      -from [get_ports rst_n] -to $macro_inputs]
+    if {[llength $ends] == 0} {
+      puts $summary [format "%-16s %8s" "reset-$check" "no path"]
+      continue
+    }
+    set path_end [lindex $ends 0]
+    lassign [path_summary $path_end] start end depth
+    puts $summary [format "%-16s %8s %8s %6d  %s -> %s" "reset-$check" [ns [$path_end slack]] \
+      [ns [$path_end data_arrival_time]] $depth $start $end]
+  }
+  set ::sta_preset_clear_arcs_enabled 0
+}
 close $summary

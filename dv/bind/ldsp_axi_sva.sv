@@ -236,7 +236,7 @@ bind ldsp_axi ldsp_axi_sva #(
     .AXI_ID_W(AXI_ID_W)
 ) u_axi_sva (
     .clk          (clk),
-    .rst_n        (rst_n),
+    .rst_n        (port_rst_n),
     .s_axi_awid   (s_axi_awid),
     .s_axi_awaddr (s_axi_awaddr),
     .s_axi_awlen  (s_axi_awlen),

@@ -58,7 +58,7 @@ endmodule
 
 bind ldsp_core ldsp_commit_prop u_commit_prop (
     .clk        (clk),
-    .rst_n      (rst_n),
+    .rst_n      (core_rst_n),
     .cm_commit_c(cm_commit_c),
     .srf_we     (srf_we),
     .srf_want   ({va_sres_we_c, ls_ptr_we_c, ls_ld_we_c, sc_res_we_c}),

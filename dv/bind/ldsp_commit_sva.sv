@@ -83,7 +83,7 @@ endmodule
 
 bind ldsp_core ldsp_commit_sva u_commit_sva (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(core_rst_n),
     .cm_commit_c(cm_commit_c),
     .cm_squash(cm_squash),
     .cm_squash_copies({

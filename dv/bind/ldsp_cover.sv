@@ -570,7 +570,7 @@ endmodule
 
 bind ldsp_core ldsp_cover u_cover (
     .clk               (clk),
-    .rst_n             (rst_n),
+    .rst_n             (core_rst_n),
     .fe_v_d            (fe_v_d),
     .dec_take_d        (dec_take_d),
     .fe_syl_d          (fe_syl_d),

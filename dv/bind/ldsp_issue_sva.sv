@@ -290,7 +290,7 @@ endmodule
 
 bind ldsp_core ldsp_dr_buffer_sva u_dr_buffer_sva (
     .clk           (clk),
-    .rst_n         (rst_n),
+    .rst_n         (core_rst_n),
     .cm_squash     (cm_squash),
     .sc_redirect_r (sc_redirect_r),
     .sc_target_r   (sc_target_r),

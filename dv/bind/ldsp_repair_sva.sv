@@ -167,7 +167,7 @@ endmodule
 
 bind ldsp_core ldsp_repair_sva u_repair_sva (
     .clk            (clk),
-    .rst_n          (rst_n),
+    .rst_n          (core_rst_n),
     .cm_replay      (cm_replay),
     .take_replay    (u_commit.take_replay),
     .cm_rep_array   (cm_rep_array),

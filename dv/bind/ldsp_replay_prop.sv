@@ -91,7 +91,7 @@ endmodule
 `ifndef FORMAL
 bind ldsp_core ldsp_replay_prop u_replay_prop (
     .clk           (clk),
-    .rst_n         (rst_n),
+    .rst_n         (core_rst_n),
     .cm_replay     (cm_replay),
     .cm_trc_replay (cm_trc_replay),
     .cm_replay_hold(cm_replay_hold),

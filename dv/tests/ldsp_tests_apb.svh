@@ -259,9 +259,11 @@ endtask
 
 // ACCESS IN THE FIRST CYCLE AFTER RESET
 // The setup phase is driven in the first cycle after the release, the earliest transfer that
-// starts after reset.
+// starts after reset. PREADY rises at the third edge after the release, so the transfer ends
+// at the fourth.
 task automatic apb_first_access(bit write, logic [11:0] addr, logic [31:0] wdata,
                                 output logic [31:0] rdata, output bit slverr);
+  int waited = 1;
   @(posedge clk);
   #1;
   rst_n = 1'b1;
@@ -274,8 +276,11 @@ task automatic apb_first_access(bit write, logic [11:0] addr, logic [31:0] wdata
   @(posedge clk);
   #1;
   u_apb.penable = 1'b1;
-  @(posedge clk);
-  check(pready === 1'b1, "PREADY low in the access phase right after reset");
+  do begin
+    @(posedge clk);
+    waited++;
+  end while (pready !== 1'b1 && waited < 8);
+  check(waited == 4, $sformatf("transfer started after reset ended at edge %0d", waited));
   rdata  = prdata;
   slverr = pslverr;
   #1;
@@ -292,7 +297,7 @@ task automatic apb_hold_reset(int cycles);
 endtask
 
 // ACCESS STARTED IN RESET
-// The transfer waits with PREADY low while reset is held and in the first cycle after the
+// The transfer waits with PREADY low while reset is held and until the third edge after the
 // release, and is served at the edge after that.
 task automatic apb_reset_access(bit write, logic [11:0] addr, logic [31:0] wdata, int cycles,
                                 output logic [31:0] rdata, output bit slverr);
@@ -317,8 +322,8 @@ task automatic apb_reset_access(bit write, logic [11:0] addr, logic [31:0] wdata
   do begin
     @(posedge clk);
     waited++;
-  end while (pready !== 1'b1 && waited < 4);
-  check(waited == 2, $sformatf(
+  end while (pready !== 1'b1 && waited < 8);
+  check(waited == 4, $sformatf(
         "transfer started in reset ended %0d cycles after the release", waited));
   rdata  = prdata;
   slverr = pslverr;

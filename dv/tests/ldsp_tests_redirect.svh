@@ -469,7 +469,7 @@ task automatic test_redirect_reset();
       waited++;
     end
     if (u_core.u_scalar.sc_sent_q) landed++;
-    reset_core(1 + stop % 3);
+    reset_core(2 + stop % 3);
     check(u_core.u_scalar.sc_sent_q === 1'b0, "the redirect flag survived reset");
   end
   check(landed == 6, $sformatf("reset met a waiting transfer in %0d of 6 runs", landed));

@@ -1069,7 +1069,7 @@ task automatic test_scalar_reset();
     iss_check_on = 1;
     start_core();
     repeat (50 + 77 * stop) @(posedge clk);
-    reset_core(1 + stop);
+    reset_core(2 + stop);
     compare_state();
   end
 

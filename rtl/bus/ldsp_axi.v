@@ -4,6 +4,7 @@ module ldsp_axi #(
 ) (
     input                     clk,
     input                     rst_n,
+    input                     port_rst_n,      // low at once with the rst_n pin
     // AXI4 SLAVE
     input      [AXI_ID_W-1:0] s_axi_awid,
     input      [        31:0] s_axi_awaddr,
@@ -81,11 +82,14 @@ module ldsp_axi #(
   localparam integer EVENT_W = EV_UE + 1;
   localparam integer EFIFO_DEPTH = 4;
 
-  // Ready outputs stay low until the first clock edge after reset.
+  // PORT OPEN
+  // This flop gates every ready and valid output, so the handshakes inside
+  // the port are the ones that the master sees. It clears as soon as rst_n
+  // falls and sets at the first edge after the core reset ends.
   reg live_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) live_q <= 1'b0;
+  always @(posedge clk or negedge port_rst_n) begin
+    if (!port_rst_n) live_q <= 1'b0;
     else live_q <= 1'b1;
   end
 

@@ -179,7 +179,7 @@ module ldsp_axi_rd #(
 
   // Response and last are forced low while the FIFO is empty, because its storage has
   // no reset and a netlist must leave reset with every control output known.
-  assign s_axi_rvalid = ~fifo_empty;
+  assign s_axi_rvalid = live_i & ~fifo_empty;
   assign {s_axi_rid, s_axi_rdata, head_resp, head_last} = fifo_head;
   assign s_axi_rresp = head_resp & {2{s_axi_rvalid}};
   assign s_axi_rlast = head_last & s_axi_rvalid;

@@ -238,7 +238,7 @@ module ldsp_axi_wr #(
   );
 
   // Forced low while empty, as on the read channel.
-  assign s_axi_bvalid = ~bfifo_empty;
+  assign s_axi_bvalid = live_i & ~bfifo_empty;
   assign s_axi_bresp  = head_bresp & {2{s_axi_bvalid}};
 
   // verilator lint_off UNUSEDSIGNAL

@@ -57,6 +57,17 @@ module ldsp_core #(
 
   `include "ldsp_isa.vh"
 
+  // RESET
+  wire core_rst_n;
+  wire port_rst_n;
+
+  ldsp_reset_sync u_reset (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .core_rst_n_o(core_rst_n),
+      .port_rst_n_o(port_rst_n)
+  );
+
   // SYNCHRONIZERS
   wire [7:0] sync_irq;
   wire       sync_halt;
@@ -66,7 +77,7 @@ module ldsp_core #(
       .WIDTH(10)
   ) u_sync (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(core_rst_n),
       .d_i  ({run_i, halt_i, irq_i}),
       .q_o  ({sync_run, sync_halt, sync_irq})
   );
@@ -553,7 +564,7 @@ module ldsp_core #(
 
   ldsp_ptcm u_ptcm (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (core_rst_n),
       .fe_req_f1     (fe_req_f1),
       .fe_redirect_f1(fe_redirect_f1),
       .fe_replay_f1  (fe_replay_f1),
@@ -597,7 +608,7 @@ module ldsp_core #(
 
   ldsp_fetch u_fetch (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (core_rst_n),
       .fe_req_f1      (fe_req_f1),
       .fe_redirect_f1 (fe_redirect_f1),
       .fe_replay_f1   (fe_replay_f1),
@@ -654,7 +665,7 @@ module ldsp_core #(
   // DECODE AND ISSUE
   ldsp_decode u_decode (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (core_rst_n),
       .fe_v_d          (fe_v_d),
       .fe_pc_d         (fe_pc_d),
       .fe_syl_d        (fe_syl_d),
@@ -714,7 +725,7 @@ module ldsp_core #(
 
   ldsp_issue u_issue (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (core_rst_n),
       .dec_v_r        (dec_v_r),
       .dec_pc_r       (dec_pc_r),
       .dec_len_r      (dec_len_r),
@@ -862,7 +873,7 @@ module ldsp_core #(
 
   ldsp_srf u_srf (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (core_rst_n),
       .srf_raddr (srf_raddr),
       .srf_rdata (srf_rdata),
       .srf_rce   (srf_rce),
@@ -880,7 +891,7 @@ module ldsp_core #(
 
   ldsp_vrf u_vrf (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (core_rst_n),
       .vrf_raddr (vrf_raddr),
       .vrf_rdata (vrf_rdata),
       .vrf_rce   (vrf_rce),
@@ -899,7 +910,7 @@ module ldsp_core #(
   // The MAC qualifies its accumulator write with the commit itself.
   ldsp_acc u_acc (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (core_rst_n),
       .acc_raddr (vm_acc_raddr_e2),
       .acc_rdata (acc_rdata),
       .acc_rce   (acc_rce),
@@ -918,7 +929,7 @@ module ldsp_core #(
   // EXECUTION UNITS
   ldsp_scalar u_scalar (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (core_rst_n),
       .dec_v_r         (dec_v_r),
       .dec_sb_v_r      (dec_sb_v_r),
       .dec_sb_syl_r    (dec_sb_syl_r),
@@ -980,7 +991,7 @@ module ldsp_core #(
 
   ldsp_vmac u_vmac (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (core_rst_n),
       .dec_vm_v_r     (dec_vm_v_r),
       .dec_vm_syl_r   (dec_vm_syl_r),
       .iss_issue_r    (iss_issue_r),
@@ -1015,7 +1026,7 @@ module ldsp_core #(
 
   ldsp_valu u_valu (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (core_rst_n),
       .dec_va_v_r     (dec_va_v_r),
       .dec_va_syl_r   (dec_va_syl_r),
       .iss_issue_r    (iss_issue_r),
@@ -1042,7 +1053,7 @@ module ldsp_core #(
 
   ldsp_lsu u_lsu (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (core_rst_n),
       .dec_ls_v_r       (dec_ls_v_r),
       .dec_ls_syl_r     (dec_ls_syl_r),
       .iss_issue_r      (iss_issue_r),
@@ -1129,7 +1140,7 @@ module ldsp_core #(
 
   ldsp_dtcm u_dtcm (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (core_rst_n),
       .ls_core_req_r   (ls_core_req_r),
       .ls_core_bank_r  (ls_core_bank_r),
       .dt_core_win_r   (dt_core_win_r),
@@ -1187,7 +1198,7 @@ module ldsp_core #(
 
   ldsp_repair u_repair (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (core_rst_n),
       .cm_replay   (cm_replay),
       .cm_rep_array(cm_rep_array),
       .cm_rep_addr (cm_rep_addr[15:0]),
@@ -1209,7 +1220,7 @@ module ldsp_core #(
   // COMMIT
   ldsp_commit u_commit (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (core_rst_n),
       .iss_v_c         (iss_v_c),
       .iss_pc_c        (iss_pc_c),
       .iss_len_c       (iss_len_c),
@@ -1378,7 +1389,7 @@ module ldsp_core #(
   // ERROR LOG AND COUNTERS
   ldsp_errctl u_errctl (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (core_rst_n),
       .cm_ev_valid   (cm_ev_valid),
       .cm_ev_ue      (cm_ev_ue),
       .cm_ev_array   (cm_ev_array),
@@ -1441,16 +1452,19 @@ module ldsp_core #(
       .ec_err_irq    (ec_err_irq)
   );
 
-  assign err_irq_o = ec_err_irq;
-  assign halted_o  = cm_halted;
-  assign fatal_o   = cm_fatal;
+  // The status outputs show reset as soon as rst_n falls, ahead of the core
+  // reset.
+  assign err_irq_o = ec_err_irq & port_rst_n;
+  assign halted_o  = cm_halted | ~port_rst_n;
+  assign fatal_o   = cm_fatal & port_rst_n;
 
   // BUS SLAVES
   ldsp_axi #(
       .AXI_ID_W(AXI_ID_W)
   ) u_axi (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (core_rst_n),
+      .port_rst_n    (port_rst_n),
       .s_axi_awid    (s_axi_awid),
       .s_axi_awaddr  (s_axi_awaddr),
       .s_axi_awlen   (s_axi_awlen),
@@ -1515,7 +1529,7 @@ module ldsp_core #(
 
   ldsp_apb u_apb (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (port_rst_n),
       .psel            (psel),
       .penable         (penable),
       .pwrite          (pwrite),
@@ -1566,7 +1580,7 @@ module ldsp_core #(
   // SCRUBBER
   ldsp_scrub u_scrub (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (core_rst_n),
       .apb_scr_ctrl_we(apb_scr_ctrl_we),
       .apb_scr_pass_we(apb_scr_pass_we),
       .apb_wdata      (pwdata),
@@ -1597,7 +1611,7 @@ module ldsp_core #(
   // ERROR INJECTION
   ldsp_inject u_inject (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (core_rst_n),
       .apb_inj_array_we(apb_inj_array_we),
       .apb_inj_index_we(apb_inj_index_we),
       .apb_inj_mask0_we(apb_inj_mask0_we),

@@ -78,6 +78,7 @@ module ldsp_axi_tb;
   ) u_axi (
       .clk          (clk),
       .rst_n        (rst_n),
+      .port_rst_n   (rst_n),
       .s_axi_awid   (awid),
       .s_axi_awaddr (awaddr),
       .s_axi_awlen  (awlen),
