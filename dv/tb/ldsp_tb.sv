@@ -453,6 +453,7 @@ module ldsp_tb;
   `include "ldsp_tests_tmr.svh"
   `include "ldsp_tests_defects.svh"
   `include "ldsp_tests_bounds.svh"
+  `include "ldsp_tests_reset.svh"
 
   function automatic void prepare_memories(int seed);
     void'($urandom(seed));
@@ -491,6 +492,7 @@ module ldsp_tb;
     if (!known) tmr_test(name, known);
     if (!known) defects_test(name, known);
     if (!known) bounds_test(name, known);
+    if (!known) reset_test(name, known);
     if (!known) fail($sformatf("unknown test %s", name));
   endtask
 
