@@ -24,6 +24,10 @@ Targets not met or not measured
   figures have no wires. The whole core was last placed before the
   redesign, at -26.68 ns worst setup slack after global placement
   (``make pnr-place-timing``), and has not been placed since.
+- The reset assertion through the clear pins to the SRAM macro inputs (the
+  ``reset-setup`` and ``reset-hold`` lines of ``make unit-timing`` and of the
+  sign-off script) has not been timed, and ``make gate-sim`` has not been run
+  on a netlist with the reset synchronizer.
 - ``make pnr`` lays the core out unit by unit, but only ``ldsp_axi`` has
   been run to the end, where it meets every figure. The other 19 unit runs
   have not been made, and the ``ldsp_axi`` run was timed with 6.0 ns on the

@@ -149,6 +149,13 @@ Top-level directed tests
        word, and reset while an injection is armed or its read-modify-write
        is in progress. The word keeps its old or its new code, and every
        scrubber and injection register reads 0 after reset
+   * - ``reset_tcm_write``
+     - ``rst_n`` falling from three cycles before to one cycle after the write
+       of a full DMA write, a partial DMA write, a store drain and a scrubber
+       fix. The word holds its old or its new value whole with valid check
+       bits (the new one when the write comes at or before the core reset),
+       every other data TCM word is unchanged, and an AXI and an APB read
+       started in the first cycle after the release end at the fourth edge
    * - ``inject_srf``, ``inject_vrf``, ``inject_acc``, ``inject_dtcm``,
        ``inject_ptcm``
      - APB injection of one and two bits into each array while the FIR, the
@@ -376,7 +383,7 @@ issued, and compares the commit trace and the end state with the model.
        within one line, with and without a hold
    * - ``redirect_reset``
      - reset in a cycle in which a sent transfer waits (six runs, reset held
-       one to three cycles), then the run requested in the first cycle after
+       two to four cycles), then the run requested in the first cycle after
        reset
    * - ``redirect_upset``
      - a flipped target PC and fall-through PC in R, and the flag set in
@@ -541,6 +548,8 @@ end or at the start of its next run, when ``clear_trace`` clears the count.
      - ``apb_map``, ``apb_first_cycle``
    * - Reset in mid-scrub and mid-injection
      - ``apb_reset_scrub``, ``apb_reset_inject``, ``audit_reset_program``
+   * - Reset in the cycle of a TCM write
+     - ``reset_tcm_write``
    * - Partial DMA writes to one program TCM bank against redirects
      - ``weak_ptcm_redirect``
    * - Two drains in a row, each with two poisoned words
