@@ -24,10 +24,12 @@ Targets not met or not measured
   figures have no wires. The whole core was last placed before the
   redesign, at -26.68 ns worst setup slack after global placement
   (``make pnr-place-timing``), and has not been placed since.
-- The reset assertion through the clear pins to the SRAM macro inputs (the
-  ``reset-setup`` and ``reset-hold`` lines of ``make unit-timing`` and of the
-  sign-off script) has not been timed, and ``make gate-sim`` has not been run
-  on a netlist with the reset synchronizer.
+- The reset assertion through the clear pins to the SRAM macro inputs has
+  been timed only on one data TCM bank (``make unit-timing UNIT=ldsp_dbank``),
+  with 7.76 ns of setup slack and -0.12 ns of hold slack before any hold
+  repair, against the 0.1 ns minimum input delay of ``rst_n``. The other
+  units, the core and the sign-off lines have not been run, and neither has
+  ``make gate-sim`` on a netlist with the reset synchronizer.
 - ``make pnr`` lays the core out unit by unit, but only ``ldsp_axi`` has
   been run to the end, where it meets every figure. The other 19 unit runs
   have not been made, and the ``ldsp_axi`` run was timed with 6.0 ns on the
