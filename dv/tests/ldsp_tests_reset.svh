@@ -171,6 +171,7 @@ task automatic reset_cut(int kind, int write_edge, int offset);
   check(halted === 1'b1 && err_irq === 1'b0 && fatal === 1'b0,
         "status outputs do not show reset at once");
   repeat (RESET_HOLD) @(posedge clk);
+  #1;
 
   case (kind)
     RESET_DMA_FULL: new_data = data;
