@@ -44,18 +44,22 @@ Targets not met or not measured
 - The kernel test of ``make gate-sim`` on the netlist was not run after the
   control redesign. Its reset check from X passes on the new netlist, and
   ``make synth`` and ``make tmr-netlist`` were run on it.
-- The 10,000 runs of the upset campaign (``make campaign``, seeds 1 to
-  10,000) ran on the RTL from before the reset fixes of the data TCM and the
-  AXI responses, the cut of the E3 load decoders to nine words and the
-  control redesign. They have not been repeated on the current RTL. The
-  campaign now has classes for the squash copies, the replay and repair
-  requests, the stage valid bits and the hold copies, which have run only in
-  a campaign of 200 runs with an even draw over the classes.
+- The upset campaign (``make campaign``) has not run its 10,000 runs on the
+  current RTL. The last full run of seeds 1 to 10,000 was on the RTL from
+  before the reset fixes of the data TCM and the AXI responses, the cut of
+  the E3 load decoders and the control redesign. Seeds 1 to 7,500 were then
+  run on the control redesign (revision deb6216), with no trapped, silent,
+  log, hung or crashed run, but without the later mends of the front end,
+  the error ranking, the arbiters and the reset (``doc/test_plan.rst``). The
+  classes of the squash copies, the replay and repair requests and the stage
+  valid bits have run only in a campaign of 200 runs with an even draw over
+  the classes, and the proportional draw gave the hold copies one run.
 - The unbounded proof of the data TCM arbiter (``ldsp_dtcm_arb`` task
-  ``prove`` of ``make formal``) has not been run to its end since the banks
-  of a replayed access are kept for it. Its bounded task with replays,
-  repairs, injections and correctable reads passes to depth 22, and its
-  cover task reaches both covers.
+  ``prove`` of ``make formal``) runs without upsets, and so without replays,
+  and passed in 762 s on a loaded machine. The banks kept for a replayed
+  access are proved only by the bounded task, to depth 22 with replays,
+  repairs, injections and correctable reads. An unbounded proof with replays
+  had not finished after 40 minutes.
 - ``dr2_bubble_parity`` failed on the last testbench build, in the bound
   checker ``a_dma_retry_wins`` of ``dv/bind/ldsp_dtcm_sva.sv``, because that
   check did not count the decisions in which no partial DMA write starts on

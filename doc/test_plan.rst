@@ -1371,6 +1371,107 @@ the 32 STBUF runs were overwritten. In the first 6,500 runs the flip of 6
 PTCM runs waited for its line to leave the fetch buffer, by at most 139
 cycles.
 
+We then ran seeds 1 to 7,500 of the same harness on revision deb6216, which
+holds the control redesign (voted hold and squash copies, registered squash
+and replay, stage valid bits inside parity) but none of the later mends of
+the front end, the error ranking, the arbiters and the reset. We ran them as
+``dv/scripts/campaign.sh 500 FIRST`` with JOBS=2 for FIRST = 1, 501 and so on
+to 7,001. Seeds 7,501 to 10,000 were not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 10 12 10 13 9 44
+
+   * - Array
+     - Runs
+     - Corrected
+     - Swept
+     - Overwritten
+     - Voted
+     - Trapped, late, silent, log, hang, crash
+   * - DTCM
+     - 4,984
+     - 57
+     - 4,847
+     - 80
+     - 0
+     - 0
+   * - PTCM
+     - 2,407
+     - 86
+     - 2,321
+     - 0
+     - 0
+     - 0
+   * - VRF
+     - 46
+     - 29
+     - 0
+     - 17
+     - 0
+     - 0
+   * - STBUF
+     - 25
+     - 3
+     - 0
+     - 22
+     - 0
+     - 0
+   * - ACC
+     - 19
+     - 12
+     - 0
+     - 7
+     - 0
+     - 0
+   * - PIPE
+     - 8
+     - 8
+     - 0
+     - 0
+     - 0
+     - 0
+   * - SRF
+     - 7
+     - 5
+     - 0
+     - 2
+     - 0
+     - 0
+   * - FBUF
+     - 2
+     - 2
+     - 0
+     - 0
+     - 0
+     - 0
+   * - CTRL
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
+     - 0
+   * - HOLD
+     - 1
+     - 0
+     - 0
+     - 0
+     - 1
+     - 0
+   * - All
+     - 7,500
+     - 203
+     - 7,168
+     - 128
+     - 1
+     - 0
+
+All 203 upsets that the program read ended corrected, logged and identical
+to the model (100.00 %), and the closing scrubber pass or DMA read corrected
+and logged 7,168 more. No run was trapped, late, silent, hung or crashed, and
+none ended with a log that differs from the model.
+
 Because the proportional draw leaves the small arrays with few runs, we also
 ran 600 runs of this harness drawn evenly over the arrays
 (``dv/scripts/campaign.sh 600 20001 even``, seeds 20,001 to 20,600). They
@@ -1778,6 +1879,13 @@ E1 is empty, and asserts that the next state keeps that. The proof passed in
 became a flop. With the hold step it passed on a copy of the load-store
 unit with the registered hold.
 
+Row 06 (read_err) left the table when the mend that ranks an uncorrectable
+read first among reads of one class rewrote its line, and row 39 was drawn in
+its place with ``bash dv/scripts/mutants.sh draw loughor-mutants-5``. Row 39
+was killed with ``bash dv/scripts/mutants.sh run 39``, and rows 02 and 37 were
+proved equivalent again on the merged design with ``mutants.sh run 02 37``
+(65 s with eqy and 241 s with SymbiYosys).
+
 .. list-table::
    :header-rows: 1
    :widths: 8 16 12 16 48
@@ -1797,11 +1905,6 @@ unit with the registered hold.
      - control
      - equivalent
      - proved equivalent by eqy in 91s
-   * - 06
-     - read_err
-     - control
-     - joined
-     - killed by ``vec_ecc`` in 147s
    * - 07
      - scalar
      - data
@@ -1947,6 +2050,11 @@ unit with the registered hold.
      - control
      - equivalent
      - survived ``dv/unit/lsu`` after 283s, then proved equivalent by ``mutant_37.sby`` in 142s
+   * - 39
+     - apb
+     - control
+     - joined
+     - killed by ``dv/unit/apb`` in 23s
 
 Cover points
 ------------

@@ -213,8 +213,9 @@ module ldsp_dtcm_env (
       .payload({ij_dt_bank, ij_dt_row, ij_dt_mask})
   );
 `else
+  // Without upsets nothing is corrected, so no bundle replays.
   always_comb begin
-    if (started_q) assume (!rp_dt_req && !ij_dt_req && u_dtcm.done_ce == 16'd0);
+    if (started_q) assume (!rp_dt_req && !ij_dt_req && u_dtcm.done_ce == 16'd0 && !cm_replay);
   end
 `endif
 

@@ -89,6 +89,9 @@ What is in the RTL and exercised by the tests today:
   in any array, or a pipeline parity bit at a chosen stage and slot.
 - Eight level interrupts, halt and run control, the trap-during-trap-entry
   fatal halt.
+- A core reset that two flops take from `rst_n`, so every flop and every SRAM
+  macro input changes only just after a clock edge, while the AXI and APB
+  ports close as soon as `rst_n` falls.
 - A 64-bit AXI4 slave into both TCMs (INCR, WRAP, FIXED, narrow and unaligned
   beats, strobes, DECERR and SLVERR), and an APB register port with every
   register of `doc/interface.rst`.
@@ -108,7 +111,8 @@ make ci
 
 It runs `make lint` (Verilator `-Wall` and slang on the shipped build), the unit
 testbenches and top-level tests of `make test`, `make elab` (Yosys reads the
-whole design and stops on latches, loops and bad nets), `make coverage` (line,
+whole design and stops on latches, loops, bad nets and on any flop that
+`rst_n` resets without passing a flop and that reaches an SRAM macro input), `make coverage` (line,
 branch and cover-point coverage of `rtl/` over the same tests, report in
 `build/coverage/report.txt`), `make formal` (the SymbiYosys proofs of
 `formal/proofs.list`) and the joined mutants of `make mutants`, prints the time
@@ -167,14 +171,15 @@ with it. Targets are the specification's.
 | DMA throughput under the same traffic | at least 128 MB/s | 260.2 MB/s (`dma_wait`), per TCM and direction 260.2 to 361.1 MB/s (`ptdma_throughput`) | `make test` |
 | Taken-branch penalty at every target offset | 2 cycles | 2 cycles (`scalar_branch_penalty`) | `make test` |
 | Added cost of one correctable error | at most 12 cycles | 9 cycles on every kind of read, 10 under partial DMA writes to the program TCM (`replay_*`), up to 11 under DMA beats and a scrubber fix on the bank of a data TCM load or of its base register (`dr2_dtcm_repair_dma`, `bounds_dtcm_replay_traffic`, whose longest DMA beat wait is 10 cycles) | `make test` |
-| Upset campaign, 10,000 single-bit upsets | 99.5 % corrected and logged, the rest trapped | Upsets while the core runs, seeds 1 to 10,000, in proportion to the bits of each array: all 277 upsets that the program read ended corrected, logged and identical to the model (100 %), and the closing scrubber pass or DMA read corrected and logged 9,545 more. 178 were overwritten before any read. None trapped, silent, hung or with a log that differs. Run on the RTL before the last reset fixes and before the control redesign, without the voted hold and squash copies, request flops and valid bits as classes (`doc/test_plan.rst`) | `make campaign RUNS=10000` |
+| Upset campaign, 10,000 single-bit upsets | 99.5 % corrected and logged, the rest trapped | Not yet run in full on the current RTL. Seeds 1 to 7,500 on the control redesign (revision deb6216, before the mends of the front end, the error ranking, the arbiters and the reset): all 203 upsets that the program read ended corrected, logged and identical to the model (100 %), the closing scrubber pass or DMA read corrected and logged 7,168 more, 128 were overwritten before any read and 1 was outvoted. None trapped, silent, hung or with a log that differs. Seeds 1 to 10,000 last ran on the RTL before the reset fixes and the control redesign, with 277 of 277 read upsets corrected (`doc/test_plan.rst`) | `make campaign RUNS=10000` |
 | Lint, Verilator `-Wall` and slang | clean | clean | `make lint` |
 | Latches, loops, undriven or multiply driven nets | none | none | `make elab` |
-| One-line RTL mutants killed | every joined row, at most two waived | 30 rows run (15 control, 15 data) and 2 waived: 28 killed by their named tests and 2 proved equivalent, row 2 with eqy and row 37 (a reset value of the E1 bank set) by a SymbiYosys induction step from the states that reset leads to, with the base argued. Row 10 left the table with its line in the commit unit, and row 38 was drawn in its place (`doc/test_plan.rst`) | `make mutants` (in `make ci`) |
+| Flops reset from `rst_n` without passing a flop, in the input cone of an SRAM macro | none | none (458 before the core reset came from a two-flop copy of `rst_n`) | `make elab` |
+| One-line RTL mutants killed | every joined row, at most two waived | 30 rows run (15 control, 15 data) and 2 waived: 28 killed by their named tests and 2 proved equivalent, row 2 with eqy and row 37 (a reset value of the E1 bank set) by a SymbiYosys induction step from the states that reset leads to, with the base argued. Rows 10 and 06 left the table when their lines were rewritten, and rows 38 and 39 were drawn in their places (`doc/test_plan.rst`) | `make mutants` (in `make ci`) |
 | RTL lines hit under `rtl/`, top-level and unit tests | at least 90 % | 100.0 % of 2,051 | `make coverage` (in `make ci`) |
 | RTL branches hit under `rtl/` | at least 90 % | 97.7 % of 4,823 | `make coverage` (in `make ci`) |
 | Test-plan cover-point bins hit | every bin hit or waived with its reason | 528 of 529 hit. `cg_dtcm_arbiter.cp_core_hold` (a core E1 access on a bank held by a read-modify-write) is waived, because the bank decision a cycle ahead keeps the core off a held bank | `make coverage` (in `make ci`) |
-| Data TCM arbiter: one grant per bank, whole core and drain grants, held bank kept, no DMA beat refused more than 16 times, a replayed access on its kept banks never refused three times in a row | proved | bounded proof to depth 22 with replays, repairs, injections and correctable reads, both covers reached (a 3-cycle wait, a replayed access granted at its third request); the unbounded proof without upsets was not finished for this change | `make formal` |
+| Data TCM arbiter: one grant per bank, whole core and drain grants, held bank kept, no DMA beat refused more than 16 times, a replayed access on its kept banks never refused three times in a row | proved | unbounded proof without upsets and so without replays (762 s), bounded proof to depth 22 with replays, repairs, injections and correctable reads, both covers reached (a 3-cycle wait, a replayed access granted at its third request) | `make formal` |
 | Program TCM arbiter: the same for both line banks, and an overdue DMA beat served ahead of repair clients and injections | proved | unbounded proof without upsets (longest wait reached 2 cycles), bounded proof to depth 32 with replays, repairs, injections and correctable reads | `make formal` |
 | Commit atomicity | proved | unbounded proof | `make formal` |
 | Replay progress: commit or trap within 20 cycles besides E1 holds, two replays at most | proved | unbounded proof, given the pipeline's return 9 cycles after the squash | `make formal` |
