@@ -1423,11 +1423,14 @@ synthesis.
        ready, program TCM address in the same cycle, target in R at t + 3
        or one cycle after the transfer issues, whichever is later
    * - Correctable error on any read
-     - 8 cycles (specification's limit 12)
-     - detected at t, refetch at t + 1, replayed bundle in C at t + 8. A
-       read-modify-write granted at t - 1 delays the refetch to t + 2. The
-       repair and DMA beats held back by the replay can then delay the
-       bundles after the replayed one by a few cycles
+     - 9 cycles, 11 at most (specification's limit 12)
+     - detected at t, registered replay request in t + 1, refetch at t + 2,
+       replayed bundle in C at t + 9. A read-modify-write granted before the
+       detection delays the refetch by a cycle, and a data TCM access can
+       wait in E1 for the repair and for a write started before its banks
+       were kept, for C at t + 11 at most. The repair and DMA beats held back
+       by the replay can then delay the bundles after the replayed one by a
+       few cycles
    * - DMA beat waiting for a bank
      - about 4 cycles (specification's limit 16)
      - a beat loses at most once to the core or the drain, then waits only
