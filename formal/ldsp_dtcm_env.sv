@@ -213,9 +213,16 @@ module ldsp_dtcm_env (
       .payload({ij_dt_bank, ij_dt_row, ij_dt_mask})
   );
 `else
-  // Without upsets nothing is corrected, so no bundle replays.
   always_comb begin
-    if (started_q) assume (!rp_dt_req && !ij_dt_req && u_dtcm.done_ce == 16'd0 && !cm_replay);
+    if (started_q) assume (!rp_dt_req && !ij_dt_req && u_dtcm.done_ce == 16'd0);
+  end
+`endif
+
+`ifdef NO_REPLAYS
+  // The unbounded proof runs without upsets, so nothing is corrected and no
+  // bundle replays.
+  always_comb begin
+    if (started_q) assume (!cm_replay);
   end
 `endif
 
