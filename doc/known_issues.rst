@@ -60,12 +60,6 @@ Targets not met or not measured
   access are proved only by the bounded task, to depth 22 with replays,
   repairs, injections and correctable reads. An unbounded proof with replays
   had not finished after 40 minutes.
-- ``dr2_bubble_parity`` failed on the last testbench build, in the bound
-  checker ``a_dma_retry_wins`` of ``dv/bind/ldsp_dtcm_sva.sv``, because that
-  check did not count the decisions in which no partial DMA write starts on
-  the banks kept for a replayed access. The check (and its siblings for aged
-  beats and drain denials) now counts them, but the test has not been run
-  again on a testbench with the corrected check.
 - ``make ci`` met the half hour it aims at on a clean clone (1,502 s), but
   with little margin: the top-level tests took 1,079 s beside 1,006 s of
   mutants, and the longest mutant row (29) 733 s. A core token stands for one

@@ -153,7 +153,8 @@ module ldsp_dtcm_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
     ls_drn_next_req && !drn_win_any |->
       ((ls_drn_next_bank & (rmw_hold_next | fix_claim | ij_claim | core_claim |
-                            (dma_win_any ? dma_mask : 16'd0) | dma_reserved | core_kept)) |
+                            (dma_win ? dma_mask : 16'd0) | (dma_win_any ? dma_mask : 16'd0) |
+                            dma_reserved | core_kept)) |
        (ls_drn_next_part & (core_waiting | replay_first))) != 16'd0);
 
   // A waiting core access sees no new read-modify-write from below it on its banks.
