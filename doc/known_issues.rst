@@ -60,12 +60,13 @@ Targets not met or not measured
   access are proved only by the bounded task, to depth 22 with replays,
   repairs, injections and correctable reads. An unbounded proof with replays
   had not finished after 40 minutes.
-- ``make ci`` met the half hour it aims at on a clean clone (1,502 s), but
-  with little margin: the top-level tests took 1,079 s beside 1,006 s of
-  mutants, and the longest mutant row (29) 733 s. A core token stands for one
-  core, but a unit testbench build runs two compiler processes and a mutant
-  copy of the top-level testbench four, so the machine is oversubscribed
-  while they build.
+- ``make ci`` no longer meets the half hour it aims at. On a clean clone it
+  took 2,205 s on 8 cores while two other proofs ran beside it: the
+  instrumented top-level tests took 1,598 s beside 1,437 s of mutants, and
+  the unbounded data TCM proof ran to its 1,800 s limit in that run. A core
+  token stands for one core, but a unit testbench build runs two compiler
+  processes and a mutant copy of the top-level testbench four, so the
+  machine is oversubscribed while they build.
   The top-level testbench's test process is about 18 MB of generated C++,
   because Verilator inlines every task call of the tests, so its C++ is
   compiled without optimization and its one file is the longest part of
