@@ -16,9 +16,8 @@ upsets: abc bmc3
 cover: smtbmc
 
 [script]
-prove: read_slang -D NO_REPLAYS --top ldsp_dtcm_env ldsp_fifo.v ldsp_secded_enc.v ldsp_secded_dec.v ldsp_sram_1p.v ldsp_macros_bb.v ldsp_dbank.v ldsp_dtcm.v ldsp_dtcm_arb_prop.sv ldsp_dtcm_ahead_prop.sv ldsp_request_rule.sv ldsp_dtcm_env.sv
-cover: read_slang --top ldsp_dtcm_env ldsp_fifo.v ldsp_secded_enc.v ldsp_secded_dec.v ldsp_sram_1p.v ldsp_macros_bb.v ldsp_dbank.v ldsp_dtcm.v ldsp_dtcm_arb_prop.sv ldsp_dtcm_ahead_prop.sv ldsp_request_rule.sv ldsp_dtcm_env.sv
-upsets: read_slang -D UPSETS --top ldsp_dtcm_env ldsp_fifo.v ldsp_secded_enc.v ldsp_secded_dec.v ldsp_sram_1p.v ldsp_macros_bb.v ldsp_dbank.v ldsp_dtcm.v ldsp_dtcm_arb_prop.sv ldsp_dtcm_ahead_prop.sv ldsp_request_rule.sv ldsp_dtcm_env.sv
+prove: read_slang --top ldsp_dtcm_env ldsp_fifo.v ldsp_secded_enc.v ldsp_secded_dec.v ldsp_sram_1p.v ldsp_macros_bb.v ldsp_dbank.v ldsp_dtcm.v ldsp_dtcm_arb_prop.sv ldsp_dtcm_ahead_prop.sv ldsp_request_rule.sv ldsp_dtcm_env.sv
+~prove: read_slang -D UPSETS --top ldsp_dtcm_env ldsp_fifo.v ldsp_secded_enc.v ldsp_secded_dec.v ldsp_sram_1p.v ldsp_macros_bb.v ldsp_dbank.v ldsp_dtcm.v ldsp_dtcm_arb_prop.sv ldsp_dtcm_ahead_prop.sv ldsp_request_rule.sv ldsp_dtcm_env.sv
 prep -top ldsp_dtcm_env
 cutpoint -blackbox
 

@@ -212,15 +212,10 @@ module ldsp_dtcm_env (
       .gnt    (dt_ij_gnt),
       .payload({ij_dt_bank, ij_dt_row, ij_dt_mask})
   );
-`elsif NO_REPLAYS
-  // The unbounded proof runs without upsets, so nothing is corrected and no
-  // bundle replays.
+`else
+  // Without upsets nothing is corrected, so no bundle replays.
   always_comb begin
     if (started_q) assume (!rp_dt_req && !ij_dt_req && u_dtcm.done_ce == 16'd0 && !cm_replay);
-  end
-`else
-  always_comb begin
-    if (started_q) assume (!rp_dt_req && !ij_dt_req && u_dtcm.done_ce == 16'd0);
   end
 `endif
 

@@ -202,9 +202,9 @@ top-level test `dr2_bubble_parity` stopped on the bound check
 a bank kept for a replayed access, and the coverage step failed because that
 run wrote no data (lines 100.0 %, branches 97.0 %, 528 of 529 bins hit and
 the one waived). The unbounded data TCM proof, which then admitted replays,
-reached its 1,800 s limit. Commits 6ca1c53 and the ones before it widen the
-check and leave replays to the bounded task. We then ran `dr2_bubble_parity`
-(passes) and the `prove` and `cover` tasks of `formal/ldsp_dtcm_arb.sby`
-alone, but not `.ci/run` again. In that run every top-level test other than
+reached its 1,800 s limit. Later commits widen the check, leave replays to
+the bounded and cover tasks, and run the cover task with upsets. We then ran
+`dr2_bubble_parity` (passes) and the `prove` and `cover` tasks of
+`formal/ldsp_dtcm_arb.sby` alone (both pass), but not `.ci/run` again. In that run every top-level test other than
 `dr2_bubble_parity` passed, the instrumented top-level tests took 1,598 s
 beside 1,437 s of mutants, and the build folder peaked at 2,221 MB.
