@@ -64,10 +64,9 @@ Targets not met or not measured
   took 2,205 s on 8 cores while two other proofs ran beside it: the
   instrumented top-level tests took 1,598 s beside 1,437 s of mutants, and
   the unbounded data TCM proof ran to its 1,800 s limit in that run. That
-  proof (abc pdr, now without replays) ended in 762 s in one run, and a
-  second run of the same model had not ended after 17 minutes when it was
-  stopped, so ``make formal`` now gives each proof an hour, which can
-  lengthen ``make ci``. A core
+  proof (abc pdr, now without replays) ended in 762 s in one run and took
+  over 17 minutes in another on an equivalent model, so ``make formal`` now
+  gives each proof an hour, which can lengthen ``make ci``. A core
   token stands for one core, but a unit testbench build runs two compiler
   processes and a mutant copy of the top-level testbench four, so the
   machine is oversubscribed while they build.

@@ -7,8 +7,8 @@ jobs=${JOBS:-2}
 work=$build/formal
 results=$build/results
 out=$results/formal.txt
-# abc pdr on the data TCM arbiter ended in 762 s in one run, and a second run
-# of the same model had not ended after 17 minutes, so a proof gets an hour.
+# abc pdr on the data TCM arbiter ended in 762 s in one run and took over 17
+# minutes in another on an equivalent model, so a proof gets an hour.
 limit=${FORMAL_TIMEOUT:-3600}
 known_list=$root/dv/tests/known_fail.list
 mkdir -p "$work" "$results"
