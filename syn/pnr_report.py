@@ -40,6 +40,11 @@ def signoff(path):
             if not match:
                 raise Missing(f"no {corner} {check} in {path.name}")
             figures[(corner, check)] = float(match.group(1))
+            match = re.search(rf"^{corner} reset {check} (worst (\S+)|no macro$)", text, re.M)
+            if not match:
+                raise Missing(f"no {corner} reset {check} in {path.name}")
+            if match.group(2) is not None:
+                figures[(corner, "reset " + check)] = float(match.group(2))
     return figures
 
 
@@ -62,7 +67,8 @@ def main():
     root = Path(sys.argv[1])
     slacks = [(corner, check) for corner in CORNERS for check in ("setup", "hold")]
     header = ["unit", "unrouted", "drc"] + [f"{c} {k}" for c, k in slacks]
-    header += ["cells", "area um2", "result"]
+    resets = [(corner, "reset " + check) for corner, check in slacks]
+    header += ["reset at macros", "cells", "area um2", "result"]
     print(" | ".join(header))
     missing = failing = 0
     for unit in sys.argv[2:]:
@@ -72,14 +78,17 @@ def main():
             print(f"{unit} | missing: {error}")
             missing += 1
             continue
+        reset = [figures[slack] for slack in resets if slack in figures]
         met = (
             figures["unrouted"] == 0
             and figures["drc"] == 0
             and all(figures[slack] >= 0 for slack in slacks)
+            and all(slack >= 0 for slack in reset)
         )
         failing += not met
         row = [unit, str(figures["unrouted"]), str(figures["drc"])]
         row += [f"{figures[slack]:.3f}" for slack in slacks]
+        row += [f"{min(reset):.3f}" if reset else "no macro"]
         row += [str(figures["cells"]), f"{figures['area']:.0f}", "met" if met else "not met"]
         print(" | ".join(row))
     if missing:
