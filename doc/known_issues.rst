@@ -30,10 +30,19 @@ Targets not met or not measured
   repair, against the 0.1 ns minimum input delay of ``rst_n``. The other
   units, the core and the sign-off lines have not been run, and neither has
   ``make gate-sim`` on a netlist with the reset synchronizer.
-- ``make pnr`` lays the core out unit by unit, but only ``ldsp_axi`` has
-  been run to the end, where it meets every figure. The other 19 unit runs
-  have not been made, and the ``ldsp_axi`` run was timed with 6.0 ns on the
-  AXI ports, 0.25 ns less than the core port budget. ``ldsp_apb`` decodes
+- ``make pnr`` lays the core out unit by unit. Five of its twenty runs have
+  been made to the end (``make pnr-report``). ``ldsp_axi``, ``ldsp_sync``,
+  ``ldsp_repair`` and ``ldsp_scrub`` meet every figure, and the ``ldsp_axi``
+  run was timed with 6.0 ns on the AXI ports, 0.25 ns less than the core
+  port budget. ``ldsp_inject`` is routed with no violation but misses setup
+  by 2.16 ns at the slow corner and 1.34 ns at the fast corner, at
+  ``ij_par_fire`` and ``ij_done``. ``ldsp_errctl`` meets its unit budgets
+  but was stopped after 41 minutes in detailed routing with 1,463 router
+  violations left, at 56 % utilization after its hold repair. The other
+  fourteen runs have not been made. ``ldsp_decode``, ``ldsp_commit``,
+  ``ldsp_scalar``, ``ldsp_srf``, ``ldsp_valu`` and ``ldsp_inject`` miss their
+  unit budgets by 1.92 ns to 6.87 ns on paths that cross them in one cycle
+  (``make unit-timing``), so their runs cannot close. ``ldsp_apb`` decodes
   its register write enables from ``paddr`` in the same cycle and misses its
   unit budget by 2.87 ns (``make unit-timing UNIT=ldsp_apb``), so its run
   cannot close until those enables come from flops.

@@ -362,6 +362,72 @@ in one cycle:
 These figures have no wires, and the whole core has not been placed again
 after the redesign, so the paths between units have no new figure.
 
+Before the unit runs of ``make pnr`` we timed the smaller modules on this
+revision with ``make unit-timing``, to pick the runs that can close. Decode
+and commit are timed again here. Each failing module fails on a path that
+crosses it in one cycle, which the budgets forbid, so its layout cannot
+close either.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 10 10 54
+
+   * - Module
+     - Cells
+     - Worst (ns)
+     - Failing
+     - Worst path
+   * - ``ldsp_sync``
+     - 2
+     - 4.40
+     - 0
+     - ``q_o`` to the output port (flop to output)
+   * - ``ldsp_repair``
+     - 320
+     - 3.84
+     - 0
+     - entry valid copy to ``rp_pt_req`` (flop to output)
+   * - ``ldsp_scrub``
+     - 719
+     - 2.65
+     - 0
+     - walk wait counter to ``scr_dt_req`` (flop to output)
+   * - ``ldsp_errctl``
+     - 3,840
+     - 2.84
+     - 0
+     - ``axi_err_array`` to the error counters (input to flop)
+   * - ``ldsp_inject``
+     - 333
+     - -1.92
+     - 2
+     - ``sc_slot_v_c`` to ``ij_done`` (input to output)
+   * - ``ldsp_valu``
+     - 20,315
+     - -1.97
+     - 1
+     - ``ij_par_fire`` to ``va_par_err_c`` (input to output)
+   * - ``ldsp_srf``
+     - 26,125
+     - -5.10
+     - 240
+     - ``rp_srf_req`` to ``srf_rue`` (input to output)
+   * - ``ldsp_decode``
+     - 4,041
+     - -6.42
+     - 2
+     - ``sc_redirect_r`` to ``dec_take_d`` (input to output)
+   * - ``ldsp_commit``
+     - 14,366
+     - -6.76
+     - 1,773
+     - control registers to ``cm_rev_more`` (flop to output)
+   * - ``ldsp_scalar``
+     - 5,643
+     - -6.87
+     - 93
+     - ``iss_sop_r`` to ``sc_loop_set_r`` (input to output)
+
 Layout unit by unit
 -------------------
 
@@ -406,7 +472,9 @@ cells.
        the flow stops at 20 %
    * - Final report
      - ``syn/ldsp_signoff.tcl`` writes ``6_signoff.rpt`` with the unrouted
-       net count and setup and hold of each corner on the extracted design
+       net count, setup and hold of each corner on the extracted design, and
+       the reset assertion at the macro inputs (``no macro`` in a unit
+       without macros)
 
 The floorplan step normally runs a setup repair before placement. On an
 unplaced netlist it would size cells against wire-load models, so we set
@@ -415,8 +483,8 @@ end) runs ``syn/pnr_report.py``, which reads every run's route metrics,
 final metrics and ``6_signoff.rpt`` and prints one line per unit. It fails
 when a report or one of its figures is missing, and with a separate status
 when a unit has an unrouted net, a router DRC violation or a negative setup
-or hold slack at either corner. Recovery and removal of the reset count as
-setup and hold in that report.
+or hold slack at either corner, the reset lines at the macros included.
+Recovery and removal of the reset count as setup and hold in that report.
 
 ``ldsp_axi`` is the first unit laid out to the end, a unit that the
 control-path changes do not touch. It ran with two threads and took
@@ -469,6 +537,101 @@ write enables (``apb_scr_ctrl_we`` and the others) are decoded from
 (6.25 ns) and an ordinary output (5.0 ns) can never meet its budget. The
 setup repair of global routing was still at work on these paths after
 18 minutes when the run was stopped.
+
+Runs of the small units
+~~~~~~~~~~~~~~~~~~~~~~~
+
+On this revision we ran the small units without macros, one after the other
+with two threads on the shared machine (``make pnr UNIT=<unit> JOBS=2``).
+The figures are from ``make pnr-report`` after routing and extraction, with
+slacks in ns. Every unit in the table has every net routed and no router
+DRC violation, and every unit but ``ldsp_inject`` has no negative setup or
+hold slack at either corner.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 12 11 11 11 11 9 9
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Setup, slow
+     - Setup, fast
+     - Hold, slow
+     - Hold, fast
+     - DRC
+     - Unrouted
+   * - ``ldsp_sync``
+     - 12
+     - 229
+     - 3.651
+     - 4.260
+     - 0.545
+     - 0.078
+     - 0
+     - 0 of 11
+   * - ``ldsp_repair``
+     - 481
+     - 7,298
+     - 2.286
+     - 3.686
+     - 0.463
+     - 0.027
+     - 0
+     - 0 of 492
+   * - ``ldsp_scrub``
+     - 1,284
+     - 22,983
+     - 2.440
+     - 3.787
+     - 0.416
+     - 0.034
+     - 0
+     - 0 of 1,301
+   * - ``ldsp_inject``
+     - 799
+     - 12,496
+     - -2.162
+     - -1.343
+     - 0.439
+     - 0.051
+     - 0
+     - 0 of 832
+
+Most of each run is pin access in global and detailed routing, which took
+5.5 and 10 minutes of the 25 minutes of ``ldsp_repair`` at a load average
+of 15 to 21. ``ldsp_scrub`` took 15 minutes. Hold buffers are a large part
+of each unit, because every input is taken to change 0.1 ns after the clock
+and most inputs go straight into flops: 159 of the 481 cells of
+``ldsp_repair`` and 562 of the 1,284 of ``ldsp_scrub``, close to the 50 %
+limit of ``syn/ldsp_repair.tcl``. The worst hold slack at the fast corner
+of these two is below the 0.05 ns repair margin, because the repair works
+on estimated wires before detailed routing. ``ldsp_sync`` is laid
+out with its default width of one bit, two flops, while the core holds it
+ten bits wide.
+
+``ldsp_inject`` took 18 minutes and fails setup at two outputs,
+``ij_par_fire`` and ``ij_done``, which are formed from the slot valid
+inputs (``sc_slot_v_c`` and the others) in the same cycle.
+``make unit-timing`` gave -1.92 ns from ``sc_slot_v_c`` to ``ij_done``, and
+the setup repair after clock tree synthesis gave up on it at -2.19 ns. Its
+hold repair added 469 buffers to the 799 cells.
+
+``ldsp_errctl`` was stopped after 41 minutes in detailed routing. The hold
+repair after clock tree synthesis added 1,022 buffers for 1,223 failing
+endpoints, and the unit came to 6,285 cells (90,843 um2) with 3.13 ns of
+setup and 0.07 ns of hold slack in the flow's metrics after global routing
+(``5_1_grt.json``), which had no overflow. The detailed
+router left 3,762 violations after its first pass, mostly Metal2 spacing
+and shorts, 1,618 after its second and 1,463 after its third, at 5 to 7
+minutes a pass. The utilization of the core was 38 % at the floorplan, 44 %
+after placement and 56 % after the hold repair, the densest of the runs so
+far.
+
+The first ``ldsp_sync`` run routed cleanly and then stopped in the final
+report, where the reset lines of ``syn/ldsp_signoff.tcl`` searched for paths
+to the macro inputs of a unit without macros (``STA-0511``). Those lines now
+read ``no macro`` in such a unit, and the report of that run was made again.
 
 The power grid of a TCM run and of the whole core is ``syn/ldsp_pdn.tcl``.
 The first whole-core run reported 135 missing Metal1-to-TopMetal1 vias. A new
@@ -832,13 +995,22 @@ CI, while the generic-netlist check of ``dv/unit/tmr`` stays in CI.
 Not done yet
 ------------
 
-- Of the twenty unit runs of ``make pnr``, only ``ldsp_axi`` has been run to
-  the end. The TCM runs have been taken to the power grid only
-  (``ldsp_ptcm``), and their floorplans are not proven by a routed run.
+- Of the twenty unit runs of ``make pnr``, five have been run to the end.
+  ``ldsp_axi``, ``ldsp_sync``, ``ldsp_repair`` and ``ldsp_scrub`` meet every
+  figure, and ``ldsp_inject`` is routed cleanly but misses setup by 2.16 ns
+  at the slow corner. ``ldsp_errctl`` was stopped in detailed routing with
+  1,463 router violations left. The runs of ``ldsp_fetch``, ``ldsp_ptcm``,
+  ``ldsp_decode``, ``ldsp_issue``, ``ldsp_scalar``, ``ldsp_srf``,
+  ``ldsp_vrf``, ``ldsp_acc``, ``ldsp_vmac``, ``ldsp_valu``, ``ldsp_lsu``,
+  ``ldsp_dtcm``, ``ldsp_commit`` and ``ldsp_apb`` have not been made on this
+  revision. The TCM runs have been taken to the power grid only
+  (``ldsp_ptcm``), and their floorplans are not proven by a routed run. The
+  reset synchronizer ``ldsp_reset_sync`` has no run of its own.
 - ``ldsp_apb`` cannot meet the unit budgets until its write enables leave
   from flops.
 - The whole core has not been placed again since round 1, so the paths
   between units have no figures on this revision.
-- The unit figures of this revision fail in every module timed. The
-  control-path changes that should remove those paths are not in this
-  revision.
+- In ``make unit-timing``, ``ldsp_sync``, ``ldsp_repair``, ``ldsp_scrub``
+  and ``ldsp_errctl`` meet the unit budgets. Every other unit of
+  ``make pnr`` that has been timed fails on a path that crosses it in one
+  cycle, so its layout run cannot close.
