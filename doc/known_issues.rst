@@ -56,17 +56,18 @@ Targets not met or not measured
   the classes, and the proportional draw gave the hold copies one run.
 - The unbounded proof of the data TCM arbiter (``ldsp_dtcm_arb`` task
   ``prove`` of ``make formal``) runs without upsets, and so without replays,
-  and passed in 762 s on a loaded machine. The banks kept for a replayed
+  and passed in 198 s alone and in 1,047 s at a load of about 20 on 8
+  cores. The banks kept for a replayed
   access are proved only by the bounded task, to depth 22 with replays,
   repairs, injections and correctable reads. An unbounded proof with replays
   had not finished after 40 minutes.
 - ``make ci`` no longer meets the half hour it aims at. On a clean clone it
   took 2,205 s on 8 cores while two other proofs ran beside it: the
   instrumented top-level tests took 1,598 s beside 1,437 s of mutants, and
-  the unbounded data TCM proof ran to its 1,800 s limit in that run. That
-  proof (abc pdr, now without replays) ended in 762 s in one run and took
-  over 17 minutes in another on an equivalent model, so ``make formal`` now
-  gives each proof an hour, which can lengthen ``make ci``. A core
+  the unbounded data TCM proof ran to its 1,800 s limit in that run. Without
+  replays that proof still ran past an hour in a later CI run, and it now
+  runs on a model with the banks' code words cut (198 s alone). ``make
+  formal`` gives each proof an hour, which can lengthen ``make ci``. A core
   token stands for one core, but a unit testbench build runs two compiler
   processes and a mutant copy of the top-level testbench four, so the
   machine is oversubscribed while they build.

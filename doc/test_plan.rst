@@ -2217,7 +2217,10 @@ SRAM macro outputs, and covers that show each bound is reached.
        beat that won the decision is granted in the next cycle, and every
        bank held in a cycle was known to be held when that cycle's grants
        were decided
-     - ``ldsp_dtcm`` alone. Core, drain, DMA and scrubber requests are free,
+     - ``ldsp_dtcm`` alone, with the SRAM macros and the code words that
+       each bank captures and issues cut to free values (these feed only
+       the macros and the read-modify-write merge). Core, drain, DMA and
+       scrubber requests are free,
        and a DMA beat keeps its fields until granted. The load-store unit
        shows a core request in E1 only for an access that was granted its
        banks from R in the cycle before, with that bank set. The scrubber's

@@ -20,6 +20,9 @@ prove: read_slang --top ldsp_dtcm_env ldsp_fifo.v ldsp_secded_enc.v ldsp_secded_
 ~prove: read_slang -D UPSETS --top ldsp_dtcm_env ldsp_fifo.v ldsp_secded_enc.v ldsp_secded_dec.v ldsp_sram_1p.v ldsp_macros_bb.v ldsp_dbank.v ldsp_dtcm.v ldsp_dtcm_arb_prop.sv ldsp_dtcm_ahead_prop.sv ldsp_request_rule.sv ldsp_dtcm_env.sv
 prep -top ldsp_dtcm_env
 cutpoint -blackbox
+# The code words that a bank captures and issues feed only the macros and
+# the read-modify-write merge. Cut, they leave the arbiter's proof four times shorter.
+cutpoint w:*u_bank.captured_code w:*u_bank.captured_raw w:*u_bank.issued_code
 
 [files]
 ../rtl/include/ldsp_params.vh

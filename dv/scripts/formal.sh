@@ -7,8 +7,8 @@ jobs=${JOBS:-2}
 work=$build/formal
 results=$build/results
 out=$results/formal.txt
-# abc pdr on the data TCM arbiter ended in 762 s in one run and took over 17
-# minutes in another on an equivalent model, so a proof gets an hour.
+# abc pdr on the data TCM arbiter took 198 s alone and 1,047 s on a machine
+# loaded five times over, so a proof gets an hour.
 limit=${FORMAL_TIMEOUT:-3600}
 known_list=$root/dv/tests/known_fail.list
 mkdir -p "$work" "$results"
