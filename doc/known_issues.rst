@@ -13,15 +13,21 @@ Targets not met or not measured
   voted registered copies, the store-buffer head is registered, a buffer
   between D and R keeps the issue decision away from the front end, and the
   squash, restart PC and replay request leave C from flops. In
-  ``make unit-timing`` every flop-to-flop path of the eight changed modules
-  now meets the period, but the paths that cross a module in one cycle still
-  miss their unit budgets: ``ls_core_req_e1`` to the core decision
-  ``dt_core_win_r`` in the data TCM (-9.30 ns, a part of the late load-store
-  path that the SDC does not yet name), ``sc_redirect_r`` to ``dec_take_d``
-  (-6.43 ns), the trace outputs of commit (-6.94 ns), the store-buffer
-  overlap check in R (-4.33 ns), the program TCM fetch grant (-3.75 ns) and
-  the late load-store path itself (-3.40 ns against its 3 ns share). These
-  figures have no wires. The whole core was last placed before the
+  ``make unit-timing`` every flop-to-flop path of the twenty units meets
+  the period, but fifteen units still miss their budgets on paths that
+  cross them in one cycle (``doc/timing.rst``). The late load-store path
+  takes 6.3 ns of its 3 ns share in the load-store unit (-3.64 ns), where
+  the address adder, the end word and the store-buffer overlap compare run
+  in series, and the data TCM misses its share by 1.06 ns. The E1 request
+  reaches the core decision ``dt_core_win_r`` 0.88 ns after its late budget
+  and ``dma_lost_q`` through 69 cells (-2.06 ns), because the decision for
+  the next cycle waits for the grants of this cycle. ``sc_redirect_r`` to
+  ``dec_take_d`` (-6.42 ns) and the program TCM fetch grant (-4.31 ns) are
+  decisions that leave their unit in the cycle of their inputs.
+  ``cm_rev_more`` is decoded from every control word in C and goes to the
+  error counters (-6.76 ns), and ``sc_loop_set_r`` is a late redirect that
+  the SDC times as an ordinary port (-6.87 ns). These figures have no
+  wires. The whole core was last placed before the
   redesign, at -26.68 ns worst setup slack after global placement
   (``make pnr-place-timing``), and has not been placed since.
 - The reset assertion through the clear pins to the SRAM macro inputs has
@@ -35,7 +41,7 @@ Targets not met or not measured
   have not been made, and the ``ldsp_axi`` run was timed with 6.0 ns on the
   AXI ports, 0.25 ns less than the core port budget. ``ldsp_apb`` decodes
   its register write enables from ``paddr`` in the same cycle and misses its
-  unit budget by 2.87 ns (``make unit-timing UNIT=ldsp_apb``), so its run
+  unit budget by 2.89 ns (``make unit-timing UNIT=ldsp_apb``), so its run
   cannot close until those enables come from flops.
 - The commit enable still passes through the SECDED decode of the control
   registers in C (their uncorrectable flag and the corrected PC and

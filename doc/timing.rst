@@ -57,6 +57,10 @@ their budget by name and direction, so the same file serves every unit.
      - 11.0 ns
      - 11.5 ns
      - 0.1 ns
+   * - Core decision out of the data TCM (``dt_core_win_r``)
+     - 13.5 ns
+     - 14.0 ns
+     - 0.1 ns
    * - TCM read data (``pt_line0_f2``, ``pt_line1_f2``, ``dt_rdata_e2``)
      - 9.0 ns
      - 9.5 ns
@@ -101,6 +105,12 @@ operands, so the split begins at the register indices of decode:
   3.8 ns for the bank priority and the whole-access grant. The ports are
   matched by the pattern ``ls_core_*_r``, so a request port of R must be
   named that way.
+- The core grant is not a flop of the data TCM. It is registered in the
+  voted hold copies of the load-store unit, so the decision for the access
+  entering E1 (``dt_core_win_r``) goes back to that unit in the same cycle.
+  The data TCM gets 2.0 ns from the bank set to the decision and the
+  load-store unit 1.3 ns for the hold select and the fan-out to its six
+  copies, which brings this branch to the same 15.3 ns as the grant flops.
 
 The TCM read data is not a control signal, but it leaves a macro 7.3 ns to
 7.5 ns after the clock and is only captured or checked in the next unit, so
@@ -144,9 +154,12 @@ Note that an input-to-output path between two ordinary ports cannot meet the
 budgets (it arrives at 5.5 ns and must leave by 5.0 ns), because such a path
 breaks the rule it is derived from.
 
-The figures below are from ``make unit-timing`` on the revision before the
-control paths were moved onto flops. Slacks are in ns, and the logic depth of
-each worst path is given in parentheses.
+The figures below are from ``make unit-timing`` on the RTL of revision
+``90a10de`` with the budgets above. They cover every unit of ``make pnr``
+and the store buffer (``ldsp_stbuf``), which is timed alone because its
+overlap check sits on the late load-store path inside the load-store unit.
+Slacks are in ns, and the logic depth of each worst path is given in
+parentheses.
 
 .. list-table::
    :header-rows: 1
@@ -161,203 +174,244 @@ each worst path is given in parentheses.
      - Flop to output
      - Input to output
    * - ``ldsp_fetch``
-     - 14,796
-     - -6.42
-     - 25
-     - -0.55 (29)
-     - 5.86 (43)
-     - -4.00 (39)
-     - -6.42 (3)
+     - 14,814
+     - -1.66
+     - 30
+     - 2.53 (18)
+     - 8.46 (29)
+     - -0.53 (26)
+     - -1.66 (4)
    * - ``ldsp_ptcm``
-     - 4,436
-     - -8.29
-     - 5
-     - 1.37 (9)
-     - 7.43 (2)
-     - 0.18 (18)
-     - -8.29 (6)
-   * - ``ldsp_decode``
-     - 3,088
-     - -6.21
-     - 2
-     - 1.61 (15)
-     - 11.69 (16)
-     - 0.22 (0)
-     - -6.21 (1)
-   * - ``ldsp_issue``
-     - 42,152
-     - -3.56
-     - 1,693
-     - -1.03 (54)
-     - 4.46 (53)
-     - 1.06 (22)
-     - -3.56 (20)
-   * - ``ldsp_lsu``
-     - 54,261
-     - -2.14
-     - 939
-     - -0.66 (41)
-     - 9.21 (33)
-     - -1.95 (37)
-     - -2.14 (8)
-   * - ``ldsp_stbuf``
-     - 32,041
-     - -4.25
-     - 867
-     - 7.57 (12)
-     - 9.94 (27)
-     - -1.33 (28)
-     - -4.25 (22)
-   * - ``ldsp_dtcm``
-     - 35,671
-     - -9.05
-     - 79
-     - 0.29 (55)
-     - 5.48 (56)
-     - -3.86 (49)
-     - -9.05 (48)
-   * - ``ldsp_commit``
-     - 14,314
-     - -8.27
-     - 1,933
-     - 1.04 (46)
-     - 5.40 (50)
-     - -7.18 (58)
-     - -8.27 (42)
-
-Every module fails mainly on paths that cross it in one cycle, which the
-budgets forbid. The worst of each:
-
-- ``ldsp_fetch``: ``sc_redirect_r`` to ``fe_redirect_f1`` (-6.42 ns), and
-  ``last_line_q`` to ``fe_redirect_f1`` through 39 cells (-4.00 ns).
-- ``ldsp_ptcm``: ``fe_line_f1`` to the DMA grant ``pt_dma_gnt`` (-8.29 ns).
-- ``ldsp_decode``: ``sc_redirect_r`` to the D take ``dec_take_d``
-  (-6.21 ns).
-- ``ldsp_issue``: the vector register indices of decode to ``iss_issue_r``
-  (-3.56 ns), and to the E1 parity flop through 54 cells (-1.03 ns).
-- ``ldsp_lsu``: ``ij_index`` to ``ls_par_err_c`` (-2.14 ns), the
-  store-buffer pointers to ``ls_sb_err_syn`` (-1.95 ns), and the R operand
-  ``iss_sop_r`` to the E1 pointer register (-0.66 ns).
-- ``ldsp_stbuf``: ``check_word_i`` to ``overlap_o`` (-4.25 ns), and the head
-  pointer to the drain code ``ls_drn_code`` (-1.33 ns).
-- ``ldsp_dtcm``: ``axi_dt_addr`` to the scrubber grant ``dt_scr_gnt``
-  through 48 cells (-9.05 ns), because every grant is formed from this
-  cycle's requests.
-- ``ldsp_commit``: ``iss_pc_c`` to the loop count ``cm_lc1`` (-8.27 ns), and
-  the control registers to ``cm_rev_more`` through 58 cells (-7.18 ns).
-
-After the control redesign
-~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The same eight modules after the redesign (registered data TCM grants and E1
-hold copies, registered store-buffer head, the D to R buffer, the registered
-squash and replay, fetch requests from flops and the redirect grant decided
-from the transfer in R), again from ``make unit-timing`` with the same
-budgets:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 10 10 10 14 14 14 14
-
-   * - Module
-     - Cells
-     - Worst (ns)
-     - Failing
-     - Input to flop
-     - Flop to flop
-     - Flop to output
-     - Input to output
-   * - ``ldsp_fetch``
-     - 14,775
-     - -1.50
-     - 16
-     - 2.50 (14)
-     - 8.67 (28)
-     - -0.76 (26)
-     - -1.50 (5)
-   * - ``ldsp_ptcm``
-     - 4,484
-     - -3.75
+     - 4,664
+     - -4.31
      - 5
      - 2.96 (1)
      - 7.43 (2)
-     - 0.58 (21)
-     - -3.75 (14)
+     - 0.45 (21)
+     - -4.31 (18)
    * - ``ldsp_decode``
-     - 4,166
-     - -6.43
+     - 4,041
+     - -6.42
      - 2
-     - 1.17 (20)
-     - 11.47 (20)
+     - 1.34 (19)
+     - 11.60 (20)
      - 0.22 (0)
-     - -6.43 (4)
+     - -6.42 (4)
    * - ``ldsp_issue``
-     - 42,422
-     - -3.49
-     - 1,706
-     - -1.39 (61)
-     - 4.31 (58)
-     - 0.95 (22)
-     - -3.49 (18)
+     - 42,491
+     - -3.54
+     - 1,688
+     - 4.00 (34)
+     - 9.58 (33)
+     - 1.02 (21)
+     - -3.54 (19)
+   * - ``ldsp_scalar``
+     - 5,643
+     - -6.87
+     - 93
+     - 1.67 (43)
+     - 7.40 (41)
+     - 0.67 (19)
+     - -6.87 (25)
+   * - ``ldsp_srf``
+     - 26,125
+     - -5.10
+     - 240
+     - 3.53 (33)
+     - 9.53 (30)
+     - 0.54 (24)
+     - -5.10 (25)
+   * - ``ldsp_vrf``
+     - 71,318
+     - -5.99
+     - 1,640
+     - 3.22 (36)
+     - 9.33 (29)
+     - 0.16 (22)
+     - -5.99 (29)
+   * - ``ldsp_acc``
+     - 30,413
+     - -5.14
+     - 784
+     - 3.44 (30)
+     - 9.35 (27)
+     - 0.76 (16)
+     - -5.14 (20)
+   * - ``ldsp_vmac``
+     - 54,102
+     - -1.81
+     - 293
+     - -0.57 (63)
+     - 4.64 (63)
+     - 3.50 (5)
+     - -1.81 (6)
+   * - ``ldsp_valu``
+     - 20,315
+     - -1.97
+     - 1
+     - 3.58 (35)
+     - 9.92 (34)
+     - 3.49 (5)
+     - -1.97 (6)
    * - ``ldsp_lsu``
-     - 57,208
-     - -3.40
-     - 690
-     - -0.57 (39)
-     - 5.20 (56)
-     - -1.83 (40)
-     - -3.40 (35)
+     - 58,239
+     - -3.64
+     - 727
+     - -0.71 (42)
+     - 5.18 (57)
+     - -2.12 (41)
+     - -3.64 (37)
    * - ``ldsp_stbuf``
-     - 34,697
-     - -4.33
+     - 34,619
+     - -4.39
      - 683
-     - 2.43 (38)
-     - 5.18 (52)
-     - -1.90 (33)
-     - -4.33 (20)
+     - 2.55 (37)
+     - 5.60 (50)
+     - -1.86 (38)
+     - -4.39 (20)
    * - ``ldsp_dtcm``
-     - 36,172
-     - -9.30
-     - 100
-     - -1.41 (63)
-     - 3.96 (60)
-     - -3.93 (45)
-     - -9.30 (48)
+     - 36,529
+     - -5.15
+     - 128
+     - -2.06 (69)
+     - 3.19 (68)
+     - -1.55 (36)
+     - -5.15 (26)
    * - ``ldsp_commit``
-     - 14,404
-     - -6.94
+     - 14,366
+     - -6.76
      - 1,773
-     - 2.12 (42)
-     - 5.26 (50)
-     - -6.94 (58)
-     - -5.83 (30)
+     - 2.26 (42)
+     - 5.91 (51)
+     - -6.76 (54)
+     - -5.77 (29)
+   * - ``ldsp_errctl``
+     - 3,840
+     - 2.84
+     - 0
+     - 2.84 (32)
+     - 8.93 (33)
+     - 4.38 (0)
+     - no path
+   * - ``ldsp_repair``
+     - 320
+     - 3.84
+     - 0
+     - 7.48 (13)
+     - 12.94 (11)
+     - 3.84 (3)
+     - no path
+   * - ``ldsp_scrub``
+     - 719
+     - 2.65
+     - 0
+     - 5.73 (17)
+     - 10.73 (18)
+     - 2.65 (12)
+     - no path
+   * - ``ldsp_inject``
+     - 333
+     - -1.92
+     - 2
+     - 8.24 (7)
+     - 12.39 (13)
+     - 2.23 (12)
+     - -1.92 (6)
+   * - ``ldsp_apb``
+     - 1,176
+     - -2.89
+     - 7
+     - 6.76 (12)
+     - 13.68 (7)
+     - 3.78 (4)
+     - -2.89 (6)
+   * - ``ldsp_axi``
+     - 5,704
+     - 2.66
+     - 0
+     - 8.85 (0)
+     - 10.51 (19)
+     - 2.66 (8)
+     - no path
+   * - ``ldsp_sync``
+     - 2
+     - 4.40
+     - 0
+     - 9.62 (0)
+     - 14.89 (0)
+     - 4.40 (0)
+     - no path
 
-Every path from a flop to a flop now meets the period inside each module,
-including the paths into the grant flops of the data TCM (3.96 ns of slack)
-and into the hold copies and store-buffer head registers of the load-store
-unit (5.20 ns). The paths that still fail are the ones that cross a module
-in one cycle:
+Every flop-to-flop path meets the period in every unit, the closest being
+the data TCM arbiter with 3.19 ns of slack. The error control, repair
+sequencer, scrubber, AXI slave and synchronizer meet every budget. The paths
+that fail fall into three groups.
 
-- ``ldsp_dtcm``: ``ls_core_req_e1`` to the core decision ``dt_core_win_r``
-  (-9.30 ns). The decision returns to the hold copies in the load-store unit,
-  so it is part of the late load-store path, but the SDC does not yet give
-  ``dt_core_win_r`` and the E1 request the late budget, so it is timed as an
-  ordinary port pair.
-- ``ldsp_lsu``: ``iss_sop_r`` to ``ls_core_req_r`` (-3.40 ns), which is the
-  late load-store path itself. Its share of the split (``iss_sop_r`` at
-  8.0 ns, ``ls_core_req_r`` out by 11.0 ns) is 3 ns, and the address, bank
-  set and overlap take 6.1 ns.
-- ``ldsp_decode``: ``sc_redirect_r`` to ``dec_take_d`` (-6.43 ns). The
-  taken branch still stops D in its own cycle.
-- ``ldsp_commit``: the control registers to ``cm_rev_more`` (-6.94 ns) and
-  ``iss_pc_c`` to ``cm_trc_next_pc`` (-5.83 ns). Both outputs feed only the
-  commit trace of the testbench, which ``make synth`` removes, but the unit
-  run keeps them.
+Logic too deep for a path that has to stay inside the unit:
+
+- ``ldsp_lsu``: ``iss_sop_r`` to ``ls_core_req_r`` (-3.64 ns, 37 cells),
+  the load-store share of the late path. The path runs through a chain of
+  ``nand3`` carry stages in the address adder, and the end word of the
+  access and the compare over the store buffer can only start from its sum,
+  so the three run in series and take 6.3 ns of a 3 ns share. Timed alone,
+  the overlap check (``check_word_i`` to ``overlap_o`` of ``ldsp_stbuf``)
+  takes 20 cells and misses by 4.39 ns. The same operands reach the E1
+  pointer register through the adder with -0.71 ns.
+- ``ldsp_dtcm``: the decision for the next cycle is made behind the grants
+  of this cycle. The E1 request (``ls_core_req_e1``) passes through the
+  repair, rewrite, injection and late DMA grants and then through the whole
+  priority order, so it reaches the DMA promotion flop ``dma_lost_q``
+  through 69 cells (-2.06 ns) and ``dt_core_win_r`` 0.88 ns after its late
+  budget. The bank set of R reaches ``dt_core_win_r`` with 0.13 ns to
+  spare, but ``dma_lost_q`` 1.06 ns after the 3.8 ns share of the data TCM.
+- ``ldsp_commit``: the control registers to ``cm_rev_more`` (-6.76 ns,
+  54 cells). The count of unreported control-word errors goes to the error
+  counters and is formed in the same cycle from the SECDED decode of every
+  control word.
+- ``ldsp_vmac``: the tag of C to the read-out data register (-0.57 ns,
+  63 cells). ``ldsp_lsu``, ``ldsp_dtcm`` and ``ldsp_fetch`` send a decoded
+  value from registers too late for an ordinary output: the store-buffer
+  entry error (``ls_sb_err_syn``, -2.12 ns), the read-modify-write events
+  (``dt_rmw_ue``, -1.55 ns) and the two-line request (``last_line_q`` to
+  ``fe_redirect_f1``, -0.53 ns).
+
+A decision formed from this cycle's inputs and sent to another unit. Such a
+path enters and leaves through ordinary ports, so it can never meet the
+budgets, and in the core it breaks the rule that control leaves a flop:
+
+- ``ldsp_decode``: ``sc_redirect_r`` to ``dec_take_d`` (-6.42 ns, 4 cells).
+  The taken decision arrives at 10.5 ns and still stops the D take, which
+  goes on to fetch and the aligner in the same cycle.
 - ``ldsp_ptcm``: ``fe_replay_f1`` to the fetch grant ``pt_gnt_f1``
-  (-3.75 ns), a grant that returns to fetch in its own cycle.
-- ``ldsp_stbuf`` and ``ldsp_lsu``: the R overlap check (``check_word_i`` to
-  ``overlap_o``, -4.33 ns) and the store-buffer error outputs (-1.83 ns and
-  -1.90 ns).
+  (-4.31 ns, 18 cells). The sequential and two-line grants are decided from
+  the request of this cycle and return to fetch.
+- ``ldsp_dtcm``: the E1 request to the grants of the late arrivals
+  (``dt_scr_gnt`` -5.15 ns, ``dt_dma_gnt`` -5.07 ns) and to the drain,
+  injection and repair grants.
+- ``ldsp_issue``: the register indices of decode to ``iss_issue_r``
+  (-3.54 ns, 19 cells).
+- ``ldsp_commit``: the parity error of a slot (``va_par_err_c``) to the
+  commit enable ``cm_commit_c`` (-3.16 ns), the fatal event (-4.15 ns) and
+  the other event outputs to error control.
+
+Ports whose budget does not match their use:
+
+- ``ldsp_scalar``: ``iss_sop_r`` to ``sc_loop_set_r`` (-6.87 ns, 25 cells).
+  Fetch takes the loop-setup redirect like ``sc_redirect_r``, but the SDC
+  does not name it, so the scalar unit must send it by 5.0 ns and fetch
+  takes it to arrive at 5.5 ns.
+- ``ldsp_srf``, ``ldsp_vrf`` and ``ldsp_acc``: a repair request or read
+  address to the read error flags (-5.10 ns, -5.99 ns and -5.14 ns). The
+  scalar file has a split of its own for the R read, but the vector file and
+  the accumulators are timed as ordinary ports.
+- ``ldsp_commit``: 1,665 of its 1,773 failing endpoints, among them
+  ``iss_pc_c`` to ``cm_trc_next_pc`` (-5.77 ns), are outputs of the commit
+  trace, which only the testbench reads and ``make synth`` removes.
+- ``ldsp_valu``, ``ldsp_vmac`` and ``ldsp_inject``: the parity injection
+  to the parity error outputs (-1.97 ns and -1.81 ns) and the slot valid of
+  C to ``ij_done`` (-1.92 ns), a few gates between ordinary ports.
+- ``ldsp_apb``: ``paddr`` to the write enables (-2.89 ns), which are decoded
+  in the cycle of the access.
 
 These figures have no wires, and the whole core has not been placed again
 after the redesign, so the paths between units have no new figure.
@@ -779,8 +833,8 @@ and ran through the head's SECDED decode, the data TCM arbiter and
 ``ls_hold_e1`` (22.5 ns), then the hold fan-out, ``iss_issue_r`` and the D
 take (34.2 ns) to the ripple decrement of the aligner's loop count
 (41.8 ns). Round 2 was synthesized but not placed. The control paths of
-that chain are now being moved onto flops, and the figures of the units as
-they stand on this revision are those of the unit timing above.
+that chain have since been moved onto flops, and the figures of the units
+on this revision are those of the unit timing above.
 
 Voted registers on the netlist
 ------------------------------
@@ -835,10 +889,12 @@ Not done yet
 - Of the twenty unit runs of ``make pnr``, only ``ldsp_axi`` has been run to
   the end. The TCM runs have been taken to the power grid only
   (``ldsp_ptcm``), and their floorplans are not proven by a routed run.
-- ``ldsp_apb`` cannot meet the unit budgets until its write enables leave
-  from flops.
+- ``ldsp_apb`` misses its unit budget by 2.89 ns and cannot meet it until
+  its write enables leave from flops.
 - The whole core has not been placed again since round 1, so the paths
   between units have no figures on this revision.
-- The unit figures of this revision fail in every module timed. The
-  control-path changes that should remove those paths are not in this
-  revision.
+- Fifteen of the twenty units still fail ``make unit-timing``, by up to
+  6.87 ns, although every flop-to-flop path meets the period. The late
+  load-store path is 3.64 ns over its share in the load-store unit and
+  1.06 ns over it in the data TCM, and the decisions that leave a unit in
+  the cycle of their inputs need RTL changes, not budgets.

@@ -84,6 +84,12 @@ ldsp_path_ports {fe_line_f1 fe_row_f1} 11.5
 # the bank priority and the whole-access grant.
 ldsp_path_ports {ls_core_*_r} 11.0
 
+# The core grant itself is registered in the hold copies of the load-store
+# unit, so the decision goes back there in the same cycle. The data TCM gets
+# 2.0 ns from the bank set to the decision, and the load-store unit 1.3 ns for
+# the hold select and the fan-out to its six voted copies.
+ldsp_path_ports {dt_core_win_r} 13.5
+
 # Read data of the TCM macros goes to fetch and to the load-store unit in the
 # cycle of the read, which only capture it or run the SECDED detection on it.
 # It leaves by 9.0 ns, after a clock-to-data of about 7.5 ns and the bank select.
