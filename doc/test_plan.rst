@@ -667,6 +667,76 @@ another bundle behind it fills it.
        zero to five bundles behind it, so the transfer is in R when C
        decides the replay and when the squash acts
 
+APB transfer sequences
+----------------------
+
+These tests pin the APB slave down at the ports, so that a change of its
+internal timing shows. Transfers run back to back, each setup phase in the
+cycle after the previous access phase, unless a test asks for idle cycles
+(``back_to_back`` in the APB BFM, off by default). In every test PREADY is
+checked in every cycle: 0 while ``rst_n`` is low and until the third edge after
+its release, and 1 otherwise. Until the core leaves reset ``halted_o`` must be 1
+and ``err_irq_o`` and ``fatal_o`` 0. Expected values come from the register
+table of the interface specification and from the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Covers
+   * - ``apbseq_mix``
+     - 3,000 random transfers with the core halted: writes of every RW and
+       clearing register, ELOG_CLR, CTRL with HALT (alone or with RUN), reads
+       of every register and of unmapped offsets, and writes to read-only and
+       unmapped offsets. Nine in ten transfers follow the previous one with no
+       idle cycle, and a write is often read back in the next transfer. Every
+       read is checked against the register table, and the program TCM holds
+       only HALT bundles, so a core that starts shows in BUNDLES and PC
+   * - ``apbseq_write_read``
+     - each writable register read, written and read again in consecutive
+       transfers. The error counters of three arrays, the five performance
+       counters and SCRUB_PASS are made nonzero first (a program with MACs,
+       load-use waits, a replay and a trap, then both scrubber walks over
+       corrupted words), and each must clear on its own write only. A
+       SCRUB_CTRL write clears the flags read in the next cycle, and each
+       ELOG_CLR bit clears only its own record. ``err_irq_o`` falls at the edge
+       that ends the ELOG_CLR write. INJ_ARM with NONE reads 1 then 0, and a
+       waiting PIPE injection reads 1 until a write of 0
+   * - ``apbseq_errors``
+     - a write to every read-only register and every unmapped word offset,
+       right after a write to an RW register and right before another. Each
+       answers PSLVERR, the RW registers keep their own data, the next
+       transfer answers without error, and a read-only register keeps its
+       value
+   * - ``apbseq_unaligned``
+     - the same for the three unaligned byte offsets of every register, which
+       are not in the register table
+   * - ``apbseq_reset``
+     - a transfer whose setup phase is driven from three cycles before the
+       release of ``rst_n`` to three cycles after it, for every writable
+       register, CTRL.HALT, ELOG_CLR, INJ_ARM, an ID read, and writes to STATUS
+       and to an unmapped offset. The access phase must end at the fourth edge
+       after the release (or at its own second edge when later), the write
+       must be read back in the next cycle, and a CTRL.RUN placed the same way
+       must start a program that then matches the model
+   * - ``apbseq_inject``
+     - INJ_ARM reads 1 in the cycle after its write and 0 from the next one
+       for scalar register injections, also when the target registers are
+       rewritten while a PIPE injection waits, and a PIPE injection disarmed in
+       the next transfer never fires. Data and program TCM injections change
+       their word by exactly the mask. A program then reads every flipped
+       word, and the log, trap record and counters must match the model
+   * - ``apbseq_run_halt``
+     - BOOT written in the cycle before CTRL.RUN, CTRL.RUN and CTRL.HALT among
+       writes and reads of other registers, RUN and HALT in consecutive
+       transfers in both orders, and CTRL written with both bits while running
+       and while halted. Every STATUS read must equal ``halted_o``, ``fatal_o``
+       and ``err_irq_o`` as they stood in its setup phase, two CYCLES reads in
+       a row while running differ by exactly 2 and while halted by 0, a CYCLES
+       read right after its clear returns 0 or 1, and PC, BUNDLES and the end
+       state match the model
+
 Random programs
 ---------------
 

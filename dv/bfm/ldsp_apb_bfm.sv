@@ -23,16 +23,20 @@ module ldsp_apb_bfm (
 
   // TRANSFER
   // Signals change just after the rising edge and the response is sampled at the edge that
-  // ends the access phase.
-  task automatic transfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
-                          output logic [31:0] rdata, output bit slverr);
-    @(posedge clk);
-    #1;
+  // ends the access phase. With back_to_back set, a transfer that follows another in the same
+  // time step drives its setup phase at once, so no idle cycle separates the two.
+  bit back_to_back = 1'b0;
+  time ended_at = 0;
+
+  task automatic setup_phase(input bit write, input logic [11:0] addr, input logic [31:0] wdata);
     psel = 1'b1;
     penable = 1'b0;
     pwrite = write;
     paddr = addr;
     pwdata = wdata;
+  endtask
+
+  task automatic access_phase(output logic [31:0] rdata, output bit slverr);
     @(posedge clk);
     #1;
     penable = 1'b1;
@@ -43,6 +47,17 @@ module ldsp_apb_bfm (
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
+    ended_at = $time;
+  endtask
+
+  task automatic transfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                          output logic [31:0] rdata, output bit slverr);
+    if (!back_to_back || $time != ended_at) begin
+      @(posedge clk);
+      #1;
+    end
+    setup_phase(write, addr, wdata);
+    access_phase(rdata, slverr);
   endtask
 
   task automatic write(input logic [11:0] addr, input logic [31:0] data, output bit slverr);

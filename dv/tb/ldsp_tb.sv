@@ -454,6 +454,7 @@ module ldsp_tb;
   `include "ldsp_tests_defects.svh"
   `include "ldsp_tests_bounds.svh"
   `include "ldsp_tests_reset.svh"
+  `include "ldsp_tests_apbseq.svh"
 
   function automatic void prepare_memories(int seed);
     void'($urandom(seed));
@@ -493,6 +494,7 @@ module ldsp_tb;
     if (!known) defects_test(name, known);
     if (!known) bounds_test(name, known);
     if (!known) reset_test(name, known);
+    if (!known) apbseq_test(name, known);
     if (!known) fail($sformatf("unknown test %s", name));
   endtask
 
