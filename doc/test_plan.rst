@@ -677,7 +677,8 @@ cycle after the previous access phase, unless a test asks for idle cycles
 checked in every cycle: 0 while ``rst_n`` is low and until the third edge after
 its release, and 1 otherwise. Until the core leaves reset ``halted_o`` must be 1
 and ``err_irq_o`` and ``fatal_o`` 0. Expected values come from the register
-table of the interface specification and from the model.
+table of the interface specification and from the model. On the current RTL
+every test below passes except ``apbseq_clear_read`` (see the known issues).
 
 .. list-table::
    :header-rows: 1
@@ -694,15 +695,21 @@ table of the interface specification and from the model.
        read is checked against the register table, and the program TCM holds
        only HALT bundles, so a core that starts shows in BUNDLES and PC
    * - ``apbseq_write_read``
-     - each writable register read, written and read again in consecutive
-       transfers. The error counters of three arrays, the five performance
-       counters and SCRUB_PASS are made nonzero first (a program with MACs,
-       load-use waits, a replay and a trap, then both scrubber walks over
-       corrupted words), and each must clear on its own write only. A
-       SCRUB_CTRL write clears the flags read in the next cycle, and each
-       ELOG_CLR bit clears only its own record. ``err_irq_o`` falls at the edge
-       that ends the ELOG_CLR write. INJ_ARM with NONE reads 1 then 0, and a
-       waiting PIPE injection reads 1 until a write of 0
+     - each RW register read, written and read again in consecutive
+       transfers, and pairs of writes to two registers before either is read.
+       A program with MACs, load-use waits, a replay and a trap runs first,
+       then both scrubber walks over corrupted words. A SCRUB_CTRL write clears
+       the flags read in the next cycle, and SCRUB_PASS reads 0 right after
+       its write. INJ_ARM with NONE reads 1 then 0, and a waiting PIPE
+       injection reads 1 until a write of 0
+   * - ``apbseq_clear_read``
+     - after the same program and walks, the error counters of three arrays
+       and the five performance counters are nonzero, and each must read 0 in
+       the transfer right after its own write and keep its count until then.
+       Each ELOG_CLR bit clears only its own record, seen in the next
+       transfer, and ``err_irq_o`` falls at the edge that ends the write. A
+       CYCLES read right after its clear while running returns 0 or 1, and
+       the next one 2 more
    * - ``apbseq_errors``
      - a write to every read-only register and every unmapped word offset,
        right after a write to an RW register and right before another. Each
@@ -733,9 +740,8 @@ table of the interface specification and from the model.
        transfers in both orders, and CTRL written with both bits while running
        and while halted. Every STATUS read must equal ``halted_o``, ``fatal_o``
        and ``err_irq_o`` as they stood in its setup phase, two CYCLES reads in
-       a row while running differ by exactly 2 and while halted by 0, a CYCLES
-       read right after its clear returns 0 or 1, and PC, BUNDLES and the end
-       state match the model
+       a row while running differ by exactly 2 and while halted by 0, and PC,
+       BUNDLES and the end state match the model
 
 Random programs
 ---------------

@@ -251,15 +251,10 @@ localparam int APBSEQ_DWORD_FIX = 'h3f10;  // data words the scrubber finds late
 localparam int APBSEQ_DWORD_UE = 'h3f20;
 localparam int APBSEQ_PWORD_FIX = 3000;
 
-task automatic test_apbseq_write_read();
-  logic [31:0] shadow[$];
-  logic [11:0] writable[$];
-  logic [31:0] earlier[$];
-  logic [31:0] elog;
-  logic [31:0] value;
+// Leaves the core halted and both walks running. With clear_cycles set, CYCLES is cleared
+// while the program runs and read back in the next two transfers.
+task automatic apbseq_make_counts(bit clear_cycles);
   int at;
-  apbseq_start(402);
-
   asm_prologue();
   at = asm_b1(asm_loopi(0, 40, 0));
   void'(asm_b4(asm_addi(10, 10, 1), asm_lw(11, 8, 0), asm_vmac(0, 1, 2), asm_vadd(3, 3, 4)));
@@ -278,6 +273,18 @@ task automatic test_apbseq_write_read();
   clear_trace();
   iss_check_on = 1;
   start_core();
+
+  // CYCLES restarts from 0, or 1 when the cycle of the clear counts, and counts on
+  if (clear_cycles) begin
+    repeat (20) @(posedge clk);
+    apbseq_w(LDSP_APB_CYCLES, 32'hffff_ffff);
+    apbseq_r(LDSP_APB_CYCLES, 32'h0, 32'hffff_fffe);
+    apbseq_r(LDSP_APB_CYCLES, 32'h0, 32'h0);
+    apbseq_run("CYCLES cleared while running");
+    check(apbseq_rdata[2] - apbseq_rdata[1] == 2, $sformatf(
+          "CYCLES after its clear: %0d then %0d", apbseq_rdata[1], apbseq_rdata[2]));
+  end
+
   wait_until_halted(5000);
   settle();
   compare_state();
@@ -285,6 +292,14 @@ task automatic test_apbseq_write_read();
         "program took %0d traps and %0d replays, expected 1 and 1", iss_traps, iss_replays));
   apb_write(LDSP_APB_SCRUB_CTRL, 32'h0000_0003);
   repeat (16384 + 200) @(posedge clk);
+endtask
+
+task automatic test_apbseq_write_read();
+  logic [31:0] shadow  [$];
+  logic [11:0] writable[$];
+  logic [31:0] value;
+  apbseq_start(402);
+  apbseq_make_counts(0);
 
   // SCRUB_CTRL clears the flags at the edge of its own write
   apbseq_r(LDSP_APB_SCRUB_STAT, 32'h7000_0000, 32'hf000_0000);
@@ -296,56 +311,12 @@ task automatic test_apbseq_write_read();
   apbseq_run("scrubber flags");
   settle();
 
-  // counters and SCRUB_PASS, each cleared by its own write only
-  apb_build_map();
-  /* verilator unroll_disable */
-  foreach (apb_map[i]) begin
-    logic [31:0] count = 0;
-    bit slverr;
-    if (apb_map[i].access == APB_CLEAR) apb_read(apb_map[i].offset, count, slverr);
-    earlier.push_back(count);
-  end
-  apb_expect(LDSP_APB_BUNDLES, iss_commits);
-  apb_expect(LDSP_APB_REPLAYS, iss_replays);
-  apb_expect(LDSP_APB_ERRCNT0 + 4 * LDSP_ARR_SRF, iss_errcnt[LDSP_ARR_SRF]);
-  apb_expect(LDSP_APB_ERRCNT0 + 4 * LDSP_ARR_DTCM, 32'h2);
-  apb_expect(LDSP_APB_ERRCNT0 + 4 * LDSP_ARR_PTCM, 32'h1);
-  /* verilator unroll_disable */
-  foreach (apb_map[i])
-    if (apb_map[i].access == APB_CLEAR) begin
-      bit nonzero = apb_map[i].offset >= LDSP_APB_CYCLES || apb_map[i].offset ==
-        LDSP_APB_ERRCNT0 + 4 * LDSP_ARR_SRF || apb_map[i].offset ==
-        LDSP_APB_ERRCNT0 + 4 * LDSP_ARR_DTCM || apb_map[i].offset ==
-        LDSP_APB_ERRCNT0 + 4 * LDSP_ARR_PTCM;
-      check(!nonzero || earlier[i] != 0, $sformatf("%s is 0 before its clear", apb_map[i].name));
-      apbseq_r(apb_map[i].offset, earlier[i]);
-      apbseq_w(apb_map[i].offset, $urandom);
-      apbseq_r(apb_map[i].offset, 32'h0);
-    end
-  apbseq_run("counter clears");
-
-  // ELOG_CLR, one bit at a time, each acting on its own record
-  read_apb(LDSP_APB_ELOG_INFO, elog);
-  check(elog[0] && elog[2], $sformatf("ELOG_INFO %08h, expected a valid uncorrectable event", elog
-        ));
-  apbseq_r(LDSP_APB_TREC_INFO, 32'h1, 32'h1);
-  apbseq_w(LDSP_APB_ELOG_CLR, 32'h2);
-  apbseq_r(LDSP_APB_TREC_INFO, 32'h0, 32'h3);
-  apbseq_r(LDSP_APB_ELOG_INFO, elog);
-  apbseq_r(LDSP_APB_STATUS, 32'h5);
-  apbseq_w(LDSP_APB_ELOG_CLR, 32'h1);
-  apbseq_r(LDSP_APB_ELOG_INFO, elog & ~32'h3);
-  apbseq_r(LDSP_APB_STATUS, 32'h5);
-  apbseq_w(LDSP_APB_ELOG_CLR, 32'h4);
-  apbseq_r(LDSP_APB_STATUS, 32'h1);
-  apbseq_r(LDSP_APB_ELOG_CLR, 32'h0);
-  apbseq_run("log clears");
-  begin
-    longint clear_at = apbseq_end[8];
-    check(apbseq_ports.exists(clear_at - 1
-          ) && apbseq_ports[clear_at-1][2] === 1'b1 && apbseq_ports[clear_at][2] === 1'b0,
-          $sformatf("err_irq_o did not fall at edge %0d, the end of the ELOG_CLR write", clear_at));
-  end
+  read_apb(APB_SCRUB_PASS, value);
+  check(value[31:16] != 0 && value[15:0] != 0, $sformatf("SCRUB_PASS %08h after the walks", value));
+  apbseq_r(APB_SCRUB_PASS, value);
+  apbseq_w(APB_SCRUB_PASS, 32'h0001_0001);
+  apbseq_r(APB_SCRUB_PASS, 32'h0);
+  apbseq_run("SCRUB_PASS clear");
 
   // RW registers: old value, two writes, each read back in the next cycle
   apbseq_reset_values(shadow);
@@ -399,6 +370,78 @@ task automatic test_apbseq_write_read();
   apbseq_run("INJ_ARM");
   read_apb(LDSP_APB_ERRCNT0 + 4 * LDSP_ARR_PIPE, value);
   check(value == 0, $sformatf("ERRCNT PIPE %0d after a disarmed PIPE injection", value));
+endtask
+
+// CLEARS READ BACK IN THE NEXT CYCLE
+// Each error counter, performance counter and ELOG_CLR bit is written between reads of its
+// register, so the read right after the write must see the clear.
+task automatic test_apbseq_clear_read();
+  logic [31:0] earlier[$];
+  logic [31:0] elog;
+  longint clear_at;
+  int fell = -1;
+  apbseq_start(408);
+  apbseq_make_counts(1);
+  apb_write(LDSP_APB_SCRUB_CTRL, 32'h0);
+  settle();
+
+  // counters, each cleared by its own write only
+  /* verilator unroll_disable */
+  foreach (apb_map[i]) begin
+    logic [31:0] count = 0;
+    bit slverr;
+    if (apb_map[i].access == APB_CLEAR) apb_read(apb_map[i].offset, count, slverr);
+    earlier.push_back(count);
+  end
+  apb_expect(LDSP_APB_BUNDLES, iss_commits);
+  apb_expect(LDSP_APB_REPLAYS, iss_replays);
+  apb_expect(LDSP_APB_ERRCNT0 + 4 * LDSP_ARR_SRF, iss_errcnt[LDSP_ARR_SRF]);
+  apb_expect(LDSP_APB_ERRCNT0 + 4 * LDSP_ARR_DTCM, 32'h2);
+  apb_expect(LDSP_APB_ERRCNT0 + 4 * LDSP_ARR_PTCM, 32'h1);
+  /* verilator unroll_disable */
+  foreach (apb_map[i])
+    if (apb_map[i].access == APB_CLEAR) begin
+      bit nonzero = apb_map[i].offset >= LDSP_APB_CYCLES || apb_map[i].offset ==
+        LDSP_APB_ERRCNT0 + 4 * LDSP_ARR_SRF || apb_map[i].offset ==
+        LDSP_APB_ERRCNT0 + 4 * LDSP_ARR_DTCM || apb_map[i].offset ==
+        LDSP_APB_ERRCNT0 + 4 * LDSP_ARR_PTCM;
+      check(!nonzero || earlier[i] != 0, $sformatf("%s is 0 before its clear", apb_map[i].name));
+      apbseq_r(apb_map[i].offset, earlier[i]);
+      apbseq_w(apb_map[i].offset, $urandom);
+      apbseq_r(apb_map[i].offset, 32'h0);
+      apbseq_r(apb_map[i].offset, 32'h0);
+    end
+  apbseq_run("counter clears");
+
+  // ELOG_CLR, one bit at a time, each acting on its own record
+  read_apb(LDSP_APB_ELOG_INFO, elog);
+  check(elog[0] && elog[2], $sformatf("ELOG_INFO %08h, expected a valid uncorrectable event", elog
+        ));
+  apbseq_r(LDSP_APB_TREC_INFO, 32'h1, 32'h1);
+  apbseq_w(LDSP_APB_ELOG_CLR, 32'h2);
+  apbseq_r(LDSP_APB_TREC_INFO, 32'h0, 32'h3);
+  apbseq_r(LDSP_APB_ELOG_INFO, elog);
+  apbseq_r(LDSP_APB_STATUS, 32'h5);
+  apbseq_w(LDSP_APB_ELOG_CLR, 32'h1);
+  apbseq_r(LDSP_APB_ELOG_INFO, elog & ~32'h3);
+  apbseq_r(LDSP_APB_STATUS, 32'h5);
+  apbseq_w(LDSP_APB_ELOG_CLR, 32'h4);
+  apbseq_r(LDSP_APB_STATUS, 32'h1);
+  apbseq_r(LDSP_APB_ELOG_CLR, 32'h0);
+  apbseq_run("log clears");
+  apb_expect(LDSP_APB_TREC_INFO, 32'h0, 32'h3);
+  apb_expect(LDSP_APB_ELOG_INFO, elog & ~32'h3);
+  apb_expect(LDSP_APB_STATUS, 32'h1);
+
+  // err_irq_o must fall at the edge that ends the ELOG_CLR write
+  clear_at = apbseq_end[8];
+  /* verilator unroll_disable */
+  for (int k = -1; k < 4; k++)
+    if (fell < 0 && apbseq_ports.exists(clear_at + k) && apbseq_ports[clear_at+k][2] === 1'b0)
+      fell = k;
+  check(fell == 0, $sformatf(
+        "err_irq_o fell %0d edges after the edge that ended the ELOG_CLR write (-1: not seen)", fell
+        ));
 endtask
 
 // ERROR TRANSFERS
@@ -789,14 +832,6 @@ task automatic test_apbseq_run_halt();
         apbseq_rdata[17]
         ));
 
-  // CYCLES cleared while running restarts from 0 or 1 and counts on
-  apbseq_w(LDSP_APB_CYCLES, 32'hffff_ffff);
-  apbseq_r(LDSP_APB_CYCLES, 32'h0, 32'hffff_fffe);
-  apbseq_r(LDSP_APB_CYCLES, 32'h0, 32'h0);
-  apbseq_run("CYCLES cleared while running");
-  check(apbseq_rdata[2] - apbseq_rdata[1] == 2, $sformatf(
-        "CYCLES after its clear: %0d then %0d", apbseq_rdata[1], apbseq_rdata[2]));
-
   // RUN while running is ignored, HALT among other transfers
   apbseq_w(LDSP_APB_CTRL, 32'h1);
   apbseq_w(LDSP_APB_BOOT, 32'h0000_0100);
@@ -859,6 +894,7 @@ task automatic apbseq_test(input string name, output bit known);
   case (name)
     "apbseq_mix": test_apbseq_mix();
     "apbseq_write_read": test_apbseq_write_read();
+    "apbseq_clear_read": test_apbseq_clear_read();
     "apbseq_errors": apbseq_errors(0);
     "apbseq_unaligned": apbseq_errors(1);
     "apbseq_reset": test_apbseq_reset();
