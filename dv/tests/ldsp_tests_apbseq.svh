@@ -244,9 +244,9 @@ task automatic test_apbseq_mix();
 endtask
 
 // WRITE THEN READ OF THE SAME REGISTER
-// Every writable register is read, written and read again in consecutive transfers. The
-// counters are first made nonzero by a program with MACs, load-use waits, a replayed and a
-// trapped scalar read, and by both scrubber walks over corrupted words.
+// Registers are read, written and read again in consecutive transfers. The counters and
+// scrubber flags are first made nonzero by a program with MACs, load-use waits, a replayed
+// and a trapped scalar read, and by both scrubber walks over corrupted words.
 localparam int APBSEQ_DWORD_FIX = 'h3f10;  // data words the scrubber finds late in its pass
 localparam int APBSEQ_DWORD_UE = 'h3f20;
 localparam int APBSEQ_PWORD_FIX = 3000;
