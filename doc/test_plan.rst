@@ -687,7 +687,7 @@ every test below passes except ``apbseq_clear_read`` (see the known issues).
    * - Test
      - Covers
    * - ``apbseq_mix``
-     - 3,000 random transfers with the core halted: writes of every RW and
+     - about 3,000 random transfers with the core halted: writes of every RW and
        clearing register, ELOG_CLR, CTRL with HALT (alone or with RUN), reads
        of every register and of unmapped offsets, and writes to read-only and
        unmapped offsets. Nine in ten transfers follow the previous one with no
