@@ -572,7 +572,7 @@ bind ldsp_core ldsp_cover u_cover (
     .clk               (clk),
     .rst_n             (core_rst_n),
     .fe_v_d            (fe_v_d),
-    .dec_take_d        (dec_take_d),
+    .dec_take_d        (u_decode.take_d),
     .fe_syl_d          (fe_syl_d),
     .fe_len_d          (fe_len_d),
     .iss_issue_r       (iss_issue_r),

@@ -17,7 +17,7 @@ module ldsp_fetch_sva (
     input logic         transfer_claim,
     input logic [ 10:0] target_line,
     input logic         fe_v_d,
-    input logic         dec_take_d,
+    input logic         align_take,
     input logic [ 14:0] fe_pc_d,
     input logic [127:0] fe_syl_d,
     input logic [  2:0] fe_len_d,
@@ -89,7 +89,7 @@ module ldsp_fetch_sva (
   assert property (@(posedge clk) disable iff (!rst_n) fe_v_d |-> fe_cw_n_d != 2'd0);
 
   a_take_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_take_d |-> fe_v_d);
+  assert property (@(posedge clk) disable iff (!rst_n) align_take |-> fe_v_d);
 
   // A bundle that is not taken stays put unless fetch is redirected or a
   // buffer injection flips it. The syllables past its end may change as the
@@ -104,7 +104,7 @@ module ldsp_fetch_sva (
 
   a_held_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fe_v_d && !dec_take_d && !flush && !ij_fbuf_fire |=>
+    fe_v_d && !align_take && !flush && !ij_fbuf_fire |=>
       fe_v_d && $stable(
       fe_pc_d
   ) && $stable(
@@ -178,7 +178,7 @@ bind ldsp_fetch ldsp_fetch_sva u_fetch_sva (
     .transfer_claim (transfer_claim),
     .target_line    (sc_target_r[14:4]),
     .fe_v_d         (fe_v_d),
-    .dec_take_d     (dec_take_d),
+    .align_take     (align_take),
     .fe_pc_d        (fe_pc_d),
     .fe_syl_d       (fe_syl_d),
     .fe_len_d       (fe_len_d),

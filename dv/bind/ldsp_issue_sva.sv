@@ -179,6 +179,8 @@ module ldsp_dr_buffer_sva (
     input logic        fe_v_d,
     input logic [14:0] fe_pc_d,
     input logic        dec_take_d,
+    input logic        front_take,
+    input logic        front_kill,
     input logic        dec_v_r,
     input logic [14:0] dec_pc_r,
     input logic [14:0] dec_next_pc_r,
@@ -202,6 +204,12 @@ module ldsp_dr_buffer_sva (
   a_stall_alone_stops_d :
   assert property (@(posedge clk) disable iff (!rst_n)
     (fe_v_d && !buffer_full_q && !kill_r) |-> dec_take_d);
+
+  // The front end forms its take from the full flag alone and lets its own
+  // redirect and squash override it, so outside them it must equal decode's.
+  // Fetch's squash copy is used, so a split between the copies also fires.
+  a_front_take_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) (front_take && !front_kill) == dec_take_d);
 
   // NO BUNDLE LOST OR DUPLICATED
   // A bundle that D sends is in R or in the buffer in the next cycle. A parity
@@ -296,7 +304,9 @@ bind ldsp_core ldsp_dr_buffer_sva u_dr_buffer_sva (
     .sc_target_r   (sc_target_r),
     .fe_v_d        (fe_v_d),
     .fe_pc_d       (fe_pc_d),
-    .dec_take_d    (dec_take_d),
+    .dec_take_d    (u_decode.take_d),
+    .front_take    (u_fetch.align_take),
+    .front_kill    (u_fetch.redirect_r || u_fetch.cm_squash),
     .dec_v_r       (dec_v_r),
     .dec_pc_r      (dec_pc_r),
     .dec_next_pc_r (dec_next_pc_r),

@@ -34,7 +34,7 @@ module ldsp_align (
     output wire [ 14:0] fe_next_pc_d,
     output wire [  1:0] fe_lpback_d,
     output wire [  1:0] fe_lpend_d,
-    input  wire         dec_take_d,
+    input  wire         dec_full_d,
 
     // ALIGNER STATUS
     output wire [ 1:0] fe_advance,
@@ -130,7 +130,9 @@ module ldsp_align (
   // ADVANCE
   wire [1:0] release_count = back ? ((span > 3'd4) ? 2'd2 : 2'd1) : {1'b0, span >= 3'd4};
 
-  assign fe_align_take = dec_take_d && ready;
+  // A redirect or squash of the same cycle overrides the take wherever it
+  // acts, so only the buffer's full flag stops the aligner.
+  assign fe_align_take = ready && !dec_full_d;
   assign fe_advance = fe_align_take ? release_count : 2'd0;
   assign fe_align_line = line;
 

@@ -15,7 +15,7 @@ module ldsp_fetch (
     output wire [ 14:0] fe_next_pc_d,
     output wire [  1:0] fe_lpback_d,
     output wire [  1:0] fe_lpend_d,
-    input  wire         dec_take_d,
+    input  wire         dec_full_d,    // the D to R buffer is full, so D holds
 
     // R STAGE
     input wire        sc_redirect_r,
@@ -370,8 +370,10 @@ module ldsp_fetch (
   // such bundle in flight is the next to replay for a fetched word. Its word
   // is kept until a squash, or until a redirect empties the D to R buffer
   // that holds it, and younger words wait.
+  // The front end's take ignores the redirect and squash, which override
+  // every other use of it, so the keep checks them itself.
   wire release_r = !dec_v_r || iss_issue_r;
-  wire keep_new = dec_take_d && !cm_squash && found_ce && !keep_owned_q;
+  wire keep_new = align_take && !redirect_r && !cm_squash && found_ce && !keep_owned_q;
   wire keep_named = keep_v_q && (cm_rep_array == LDSP_ARR_PTCM) &&
       (cm_rep_addr == {17'd0, keep_addr_q, 3'b000});
 
@@ -461,7 +463,7 @@ module ldsp_fetch (
       .fe_next_pc_d  (fe_next_pc_d),
       .fe_lpback_d   (fe_lpback_d),
       .fe_lpend_d    (fe_lpend_d),
-      .dec_take_d    (dec_take_d),
+      .dec_full_d    (dec_full_d),
       .fe_advance    (advance),
       .fe_align_take (align_take),
       .fe_align_step (align_step),

@@ -15,7 +15,7 @@ module ldsp_decode (
     input  [ 14:0] fe_next_pc_d,
     input  [  1:0] fe_lpback_d,
     input  [  1:0] fe_lpend_d,
-    output         dec_take_d,
+    output         dec_full_d,
 
     // PIPELINE CONTROL
     input iss_issue_r,
@@ -392,17 +392,19 @@ module ldsp_decode (
       30 + 6 + 6 + 20 + 4 + 8 + 20 + 5 + 12 + 3 + 1 + 1 + 2;
   localparam integer TARGET_W = 10 + 10 + 15 + 15;
 
-  // D stops on the buffer's full flag alone, so the issue decision never
-  // reaches the take, the aligner or fetch. A redirect empties D whether or
-  // not its own bundle issues in this cycle.
+  // The front end stops on the full flag alone and forms its own take, so
+  // neither the issue decision nor the redirect crosses decode to reach it. A
+  // redirect empties D whether or not its own bundle issues in this cycle.
   reg  buffer_full_q;
 
   wire kill_r = sc_redirect_r | cm_squash;
   wire release_r = !dec_v_r | iss_issue_r;
-  assign dec_take_d = fe_v_d & !buffer_full_q & !kill_r;
+  wire take_d = fe_v_d & !buffer_full_q & !kill_r;
+
+  assign dec_full_d = buffer_full_q;
 
   wire [BUS_W-1:0] bus_d = {
-    dec_take_d,
+    take_d,
     fe_pc_d,
     fe_len_d,
     fe_next_pc_d,
@@ -448,7 +450,7 @@ module ldsp_decode (
   reg [TARGET_W-1:0] buffer_target_q;
   reg buffer_par_q;
 
-  wire buffer_full_next = !kill_r && !release_r && (buffer_full_q || dec_take_d);
+  wire buffer_full_next = !kill_r && !release_r && (buffer_full_q || take_d);
   wire buffer_par_bad = ^{buffer_full_q, buffer_bus_q, buffer_target_q, buffer_par_q};
 
   always @(posedge clk or negedge rst_n) begin

@@ -104,7 +104,7 @@ module ldsp_core #(
   wire [   1:0] fe_lpend_d;
 
   // DECODE
-  wire          dec_take_d;
+  wire          dec_full_d;
   wire          dec_v_r;
   wire [  14:0] dec_pc_r;
   wire [   2:0] dec_len_r;
@@ -632,7 +632,7 @@ module ldsp_core #(
       .fe_next_pc_d   (fe_next_pc_d),
       .fe_lpback_d    (fe_lpback_d),
       .fe_lpend_d     (fe_lpend_d),
-      .dec_take_d     (dec_take_d),
+      .dec_full_d     (dec_full_d),
       .sc_redirect_r  (sc_redirect_r),
       .sc_target_r    (sc_target_r),
       .sc_target_row_r(sc_target_row_r),
@@ -680,7 +680,7 @@ module ldsp_core #(
       .fe_next_pc_d    (fe_next_pc_d),
       .fe_lpback_d     (fe_lpback_d),
       .fe_lpend_d      (fe_lpend_d),
-      .dec_take_d      (dec_take_d),
+      .dec_full_d      (dec_full_d),
       .iss_issue_r     (iss_issue_r),
       .sc_redirect_r   (sc_redirect_r),
       .cm_squash       (cm_squash_decode),

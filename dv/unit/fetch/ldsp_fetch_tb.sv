@@ -27,6 +27,7 @@ module ldsp_fetch_tb;
   logic [1:0] fe_lpback_d;
   logic [1:0] fe_lpend_d;
   logic dec_take_d;
+  logic dec_full_d;
   logic sc_redirect_r;
   logic [14:0] sc_target_r;
   logic [9:0] sc_target_row_r;
@@ -111,7 +112,7 @@ module ldsp_fetch_tb;
       .fe_next_pc_d   (fe_next_pc_d),
       .fe_lpback_d    (fe_lpback_d),
       .fe_lpend_d     (fe_lpend_d),
-      .dec_take_d     (dec_take_d),
+      .dec_full_d     (dec_full_d),
       .sc_redirect_r  (sc_redirect_r),
       .sc_target_r    (sc_target_r),
       .sc_target_row_r(sc_target_row_r),
@@ -459,7 +460,9 @@ module ldsp_fetch_tb;
   wire kill_r = sc_redirect_r || sc_loop_set_r || cm_squash;
   wire release_r = !r_v || iss_issue_r;
 
-  assign dec_take_d = fe_v_d && (buffer_mode ? !buffer_v : release_r) && !kill_r;
+  // Without the buffer, D holds while R neither issues nor is empty.
+  assign dec_full_d = buffer_mode ? buffer_v : !release_r;
+  assign dec_take_d = fe_v_d && !dec_full_d && !kill_r;
 
   // REPLAY STATE
   localparam logic [3:0] ArrayPtcm = 4'd1;
@@ -1550,12 +1553,24 @@ module ldsp_fetch_tb;
   endtask
 
   // CORRECTABLE WORD ON A WRONG PATH
-  // A branch waits in R while D takes the fall-through bundle into the D to
-  // R buffer, and that bundle holds a correctable word. Either the branch
-  // itself holds another one, or the branch target does. The wrong-path word
-  // must neither displace the older word nor keep the target's word out, so
-  // each run replays once.
-  task automatic test_replay_wrong_path();
+  // The fall-through bundle after a branch holds a correctable word. Either
+  // the branch itself holds another one, or the branch target does. The
+  // wrong-path word must neither displace the older word nor keep the
+  // target's word out, so each run replays once. With in_buffer the branch
+  // waits in R while D takes the fall-through bundle into the D to R buffer.
+  // Without it the branch redirects in its first R cycle, when D holds the
+  // fall-through bundle with the buffer empty, so the aligner's take is set
+  // and only the redirect keeps fetch from keeping that word.
+  longint wrong_path_drops = 0;
+
+  always @(posedge clk) begin
+    if (u_fetch.align_take && u_fetch.redirect_r && !cm_squash && u_fetch.found_ce &&
+        !u_fetch.keep_owned_q)
+      wrong_path_drops++;
+  end
+
+  task automatic test_replay_wrong_path(input bit in_buffer);
+    longint drops_before = wrong_path_drops;
     replay_mode = 1'b1;
     buffer_mode = 1'b1;
     timed = 1'b0;
@@ -1583,12 +1598,15 @@ module ldsp_fetch_tb;
       fault = (trial % 4 < 2) ? branch_word : target_word;
       flip_code(branch_word + 1, one_bit($urandom_range(0, 71)));
       flip_code(fault, one_bit($urandom_range(0, 71)));
-      stall_pc = branch_pc;
+      stall_pc = in_buffer ? branch_pc : -1;
       start_at(base);
       run_bundles(12);
-      check_replayed($sformatf("wrong-path trial %0d", trial), replays - replays_before, 1,
-                     '{fault});
+      check_replayed($sformatf("wrong-path trial %0d, buffer %0d", trial, in_buffer),
+                     replays - replays_before, 1, '{fault});
       store_word(branch_word + 1);
+    end
+    if (!in_buffer && wrong_path_drops == drops_before) begin
+      fail("no redirect met a taken bundle with a correctable word");
     end
     stall_pc = -1;
     timed = 1'b1;
@@ -1975,8 +1993,11 @@ module ldsp_fetch_tb;
     $display("  cost of %0d replays: at most %0d cycles", replays_costed, replay_cost_max);
     test_replay_pairs();
     $display("correctable words close together done: %0d replays, errors %0d", replays, errors);
-    test_replay_wrong_path();
-    $display("correctable word on a wrong path done: %0d replays, errors %0d", replays, errors);
+    test_replay_wrong_path(1'b1);
+    test_replay_wrong_path(1'b0);
+    $display(
+        "correctable word on a wrong path done: %0d replays, %0d dropped at a redirect, errors %0d",
+        replays, wrong_path_drops, errors);
     test_fbuf_inject();
     $display("fetch buffer injection done: %0d replays, errors %0d", replays, errors);
     test_ptcm_ops();
