@@ -15,7 +15,9 @@ DR-40 to DR-47 from a second review of the same plan, in which the reviewer
 worked the cases cycle by cycle and recomputed the budgets. DR-48 to DR-53
 came from the review of the plan that gives the program TCM scrubber walk a
 share of the line banks under loops, and DR-54 to DR-57 from the review of
-the plan that keeps the banks of a replayed access for it. The last
+the plan that keeps the banks of a replayed access for it. DR-70 to DR-75
+came from the review of the plan that stops the front end on decode's
+registered full flag instead of its take. The last
 column names the test or run that covers each one: a top-level test of
 ``dv/tests/ldsp_tests.list``, a unit testbench under ``dv/unit``, or a
 Murphi model, which also checks the rule that the fix replaced and finds the
@@ -599,3 +601,64 @@ failing case with it.
        all-bank cases. The repair's first decision is t + 2 by design, and
        the DMA wait bound rests on that.
      - ``bounds_dtcm_replay_traffic``, ``dma_wait``
+   * - DR-70
+     - Decode's squash copy is set and fetch's is not, with D holding a
+       bundle and the buffer empty. Decode drops the bundle, but the aligner
+       now takes it and steps its PC, head and counts, and may keep its
+       word, where it used to hold. Only a split of the two voted triples
+       gives this case.
+     - low
+     - The microarchitecture notes state that the equality of the two takes
+       rests on equal squash copies, and what a split does. The D to R
+       buffer checker compares the front end's take, less fetch's own
+       redirect and squash copy, with decode's take, so a split fires it. No
+       test flips two copies of one triple.
+     - ``a_front_take_matches`` in ``dv/bind/ldsp_issue_sva.sv`` over the
+       top-level groups, ``tmr_squash_copies``
+   * - DR-71
+     - A taken branch redirects in its first R cycle while D holds the
+       fall-through bundle with a correctable word and the buffer is empty.
+       The aligner's take is set, and without the redirect term fetch keeps
+       the dropped word, so the target's own correctable word is not kept
+       and its bundle replays twice. The wrong-path test stalled the branch
+       and never reached this case.
+     - medium
+     - ``keep_new`` checks fetch's redirect and squash. The wrong-path test
+       also runs without the stall, counts the cycles in which a redirect
+       meets a taken bundle with a correctable word and fails when there
+       are none. A copy without the term replays twice in 12 of its 24
+       trials.
+     - ``dv/unit/fetch`` (correctable word on a wrong path)
+   * - DR-72
+     - The plan listed three flops as the end of the redirect in decode. The
+       buffer copies D whenever it is empty, so the redirect also reaches
+       the buffer's valid bit and its parity.
+     - low
+     - The timing notes list all five flops.
+     - ``make unit-timing UNIT=ldsp_decode``
+   * - DR-73
+     - The fetch loop count loads ``align_next``, which holds the aligner's
+       take, in a resync cycle. The plan said that nothing else in the front
+       end reads the take.
+     - low
+     - None needed. A resync needs a head or next-line mismatch, which
+       clears the aligner's valid bit, so the take is 0 in both designs.
+     - the equivalence run of the old and new decode and fetch pair, ``dv/unit/fetch``
+   * - DR-74
+     - The redirect gains about 160 flop enables in fetch. The plan's
+       estimate of 1.5 ns for them was low, and the redirect's share of the
+       program TCM address misses its 1.0 ns by about 0.2 ns before and
+       after the change.
+     - low
+     - The timing notes give the measured figures (2.28 ns of slack to the
+       worst flop, -0.22 ns to ``fe_line_f1``), and the known issues keep
+       the address miss for the check after placement.
+     - ``make unit-timing UNIT=ldsp_fetch``
+   * - DR-75
+     - Mutant rows on decode, fetch, the aligner and the loop control name
+       their lines by number, and a line added above them would move them.
+     - low
+     - None needed. The mutant script applies a row at the matching line
+       nearest its number, and every row of these files still finds its
+       own line.
+     - ``dv/scripts/mutants.sh`` (row lookup)

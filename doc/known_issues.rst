@@ -17,13 +17,18 @@ Targets not met or not measured
   now meets the period, but the paths that cross a module in one cycle still
   miss their unit budgets: ``ls_core_req_e1`` to the core decision
   ``dt_core_win_r`` in the data TCM (-9.30 ns, a part of the late load-store
-  path that the SDC does not yet name), ``sc_redirect_r`` to ``dec_take_d``
-  (-6.43 ns), the trace outputs of commit (-6.94 ns), the store-buffer
-  overlap check in R (-4.33 ns), the program TCM fetch grant (-3.75 ns) and
-  the late load-store path itself (-3.40 ns against its 3 ns share). These
-  figures have no wires. The whole core was last placed before the
-  redesign, at -26.68 ns worst setup slack after global placement
-  (``make pnr-place-timing``), and has not been placed since.
+  path that the SDC does not yet name), the trace outputs of commit
+  (-6.94 ns), the store-buffer overlap check in R (-4.33 ns), the program TCM
+  fetch grant (-3.75 ns), the late load-store path itself (-3.40 ns against
+  its 3 ns share), the parity injection ``ij_index`` to ``dec_par_r`` in
+  decode (-2.20 ns), ``cm_fetch_en`` to ``fe_redirect_f1`` in fetch
+  (-1.58 ns) and fetch's 1.0 ns share of the taken decision,
+  ``sc_redirect_r`` to ``fe_line_f1`` (-0.22 ns). In decode the taken
+  decision ends at flops, because the front end stops on decode's registered
+  full flag instead of its take. These figures have no wires. The whole
+  core was last placed before the redesign, at -26.68 ns worst setup slack
+  after global placement (``make pnr-place-timing``), and has not been
+  placed since.
 - The reset assertion through the clear pins to the SRAM macro inputs has
   been timed only on one data TCM bank (``make unit-timing UNIT=ldsp_dbank``),
   with 7.76 ns of setup slack and -0.12 ns of hold slack before any hold

@@ -207,9 +207,30 @@ D to R buffer
 
 The issue decision settles late in R, so it must not also decide whether D
 moves on. Decode therefore keeps a one-bundle buffer beside the D to R
-register. The take of D (``dec_take_d``) depends only on the buffer's full
-flag, the redirect and the squash, and the issue decision ends at the R
-register, the buffer's full flag and the E1 registers.
+register. The take of D depends only on the buffer's full flag, the redirect
+and the squash, and the issue decision ends at the R register, the buffer's
+full flag and the E1 registers.
+
+The take itself stays inside decode. Decode sends the front end its full
+flag (``dec_full_d``) straight from the flop, and the aligner takes its
+bundle whenever it has one and the flag is clear. That take leaves out the
+redirect and the squash, because every front-end register that it steps
+gives a redirect or squash of the same cycle priority: the aligner PC, the
+fetch-buffer head and the aligner loop counts. The kept corrected word is
+the one exception, so fetch checks the redirect and the squash itself before
+it keeps a word. The front end therefore changes state in every cycle
+exactly as it would with decode's take, and the late redirect never crosses
+decode. A Yosys equivalence run of the decode and fetch pair against the
+revision that sent the take showed every register and output equal. The
+run drove both units from one squash and raised the loop setup only with a
+redirect, as the core does, and left the take wires and those formed from
+them unmatched (``equiv_simple`` and ``equiv_induct``).
+
+This rests on decode and fetch seeing the same squash. Their copies are
+separate voted triples, and one upset cannot split them. If a split set
+decode's copy alone, D would drop its bundle while the aligner and fetch
+moved past it. Fetch misses the restart in that case anyway, so the next
+bundle at C fails the PC check and refetches.
 
 The buffer copies D in every cycle in which it is empty, so its wide
 registers are enabled by the full flag alone. When R neither issues nor is
@@ -839,9 +860,11 @@ follows the compare.
 
 The program TCM grants the read before the redirect is known, because fetch
 asks for a two-line read whenever the bundle in R holds a transfer (see the
-program TCM ranks above). The redirect itself reaches only the line and row
-select in fetch and the row mux at the banks. Together with the compare in
-the scalar unit this is the one path that crosses units late in the cycle.
+program TCM ranks above). The redirect ends at the registers that it
+reloads in decode, fetch and the aligner, and otherwise reaches only the
+line and row select in fetch and the row mux at the banks. Together with the
+compare in the scalar unit this is the one path that crosses units late in
+the cycle.
 
 A flag kept with the R bundle (``sc_sent_q``) marks a bundle whose redirect
 has left. It is set only while the same bundle stays in R, and it is clear
@@ -1452,12 +1475,16 @@ The R-stage paths are the longest control paths and must be timed after
 placement. One is register read, forward, compare, the select between
 registered target PCs and the program TCM address setup. The other is
 register read, forward, AGU, word span, bank set, overlap compare, the data
-TCM arbiter and its grant flops, and the E1 hold copies. The E1 hold and the
-issue decision no longer reach the front end. A Yosys selection of the
-combinational fan-out of ``ls_hold_e1`` and of ``iss_issue_r`` in the
-flattened core (after ``proc`` and ``flatten``), made before the hold was
-registered, reached the R register and the buffer's full flag in decode, the
-scoreboard, the E1 registers of every unit, the stall counters of error
-control and the R loop count in fetch, which all end at registers. It reached
-neither ``dec_take_d`` nor any signal of the aligner or any ``fe_`` output of
-fetch, while the same selection from ``sc_redirect_r`` does.
+TCM arbiter and its grant flops, and the E1 hold copies. The E1 hold, the
+issue decision and the redirect do not reach the front end through decode.
+A Yosys selection of the combinational fan-out of ``ls_hold_e1`` and of
+``iss_issue_r`` in the flattened core (after ``proc`` and ``flatten``), made
+before the hold was registered, reached the R register and the buffer's full
+flag in decode, the scoreboard, the E1 registers of every unit, the stall
+counters of error control and the R loop count in fetch, which all end at
+registers. It reached neither the take of D nor any signal of the aligner
+or any ``fe_`` output of fetch. The same selection from ``sc_redirect_r`` on
+this revision, stopped at flops and macro outputs, reaches decode's take and
+registers, fetch's kept-word enable (``keep_new``) and, of the ports of
+decode and fetch, only ``fe_line_f1`` and ``fe_row_f1``. It reaches neither
+the aligner's take, the fetch-buffer advance nor any ``fe_*_d`` output.

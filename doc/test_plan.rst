@@ -758,7 +758,8 @@ Unit testbenches
        bodies, a partial DMA write holding a bank at the replay), one replay
        for each of two or three flipped words in neighbouring bundles, one
        replay when a wrong-path bundle with a flipped word waits in a model
-       of the D to R buffer, program TCM repair, DMA-read rewrite, injection
+       of the D to R buffer or is dropped by the redirect with the buffer
+       empty, program TCM repair, DMA-read rewrite, injection
        into the program TCM and the fetch buffer, scrub reads, and a partial
        DMA stream against redirects
    * - ``dv/unit/lsu``

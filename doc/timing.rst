@@ -347,8 +347,9 @@ in one cycle:
   late load-store path itself. Its share of the split (``iss_sop_r`` at
   8.0 ns, ``ls_core_req_r`` out by 11.0 ns) is 3 ns, and the address, bank
   set and overlap take 6.1 ns.
-- ``ldsp_decode``: ``sc_redirect_r`` to ``dec_take_d`` (-6.43 ns). The
-  taken branch still stops D in its own cycle.
+- ``ldsp_decode``: ``sc_redirect_r`` to ``dec_take_d`` (-6.43 ns), because
+  the taken branch stopped the front end through decode. The take has since
+  left the path (see below).
 - ``ldsp_commit``: the control registers to ``cm_rev_more`` (-6.94 ns) and
   ``iss_pc_c`` to ``cm_trc_next_pc`` (-5.83 ns). Both outputs feed only the
   commit trace of the testbench, which ``make synth`` removes, but the unit
@@ -361,6 +362,74 @@ in one cycle:
 
 These figures have no wires, and the whole core has not been placed again
 after the redesign, so the paths between units have no new figure.
+
+D take on the full flag
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Decode now sends the front end its registered buffer full flag
+(``dec_full_d``) in place of the take, and the aligner and fetch form their
+own take from it (``doc/microarchitecture.rst``, D to R buffer). We ran
+``make unit-timing`` for both modules on the revision before this change and
+on this one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 10 10 14 14 14 14
+
+   * - Module
+     - Cells
+     - Worst (ns)
+     - Failing
+     - Input to flop
+     - Flop to flop
+     - Flop to output
+     - Input to output
+   * - ``ldsp_decode`` before
+     - 4,041
+     - -6.42
+     - 2
+     - 1.34 (19)
+     - 11.60 (20)
+     - 0.22 (0)
+     - -6.42 (4)
+   * - ``ldsp_decode`` after
+     - 4,066
+     - -2.20
+     - 1
+     - 1.41 (18)
+     - 11.61 (19)
+     - 0.22 (0)
+     - -2.20 (7)
+   * - ``ldsp_fetch`` before
+     - 14,814
+     - -1.66
+     - 30
+     - 2.53 (18)
+     - 8.46 (29)
+     - -0.53 (26)
+     - -1.66 (4)
+   * - ``ldsp_fetch`` after
+     - 14,353
+     - -1.58
+     - 20
+     - 2.28 (14)
+     - 8.59 (30)
+     - -0.36 (27)
+     - -1.58 (6)
+
+In decode ``sc_redirect_r`` now ends at five flops: the valid bits of the R
+register and of the buffer, the full flag and the parity bits of R and of
+the buffer. The latest is the R parity with 1.41 ns of slack. The one path
+left in decode is the parity injection, ``ij_index`` to ``dec_par_r``
+(-2.20 ns), which was failing before as well, behind the take.
+
+In fetch the redirect also enables the kept corrected word now, which adds
+about 160 loads to it. Its worst path to a flop (a fetch loop count flag)
+has 2.28 ns of slack, against 2.68 ns before. Its share of the path to the
+program TCM address (``sc_redirect_r`` to ``fe_line_f1`` and ``fe_row_f1``,
+1.0 ns) misses by 0.22 ns, against 0.18 ns before, and must be checked again
+after placement. The worst failing paths of fetch are the ones it had
+before, ``cm_fetch_en`` and ``last_line_q`` to ``fe_redirect_f1``.
 
 Layout unit by unit
 -------------------
