@@ -21,15 +21,19 @@ Targets not met or not measured
   in series, and the data TCM misses its share by 1.06 ns. The E1 request
   reaches the core decision ``dt_core_win_r`` 0.88 ns after its late budget
   and ``dma_lost_q`` through 69 cells (-2.06 ns), because the decision for
-  the next cycle waits for the grants of this cycle. ``sc_redirect_r`` to
-  ``dec_take_d`` (-6.42 ns) and the program TCM fetch grant (-4.31 ns) are
-  decisions that leave their unit in the cycle of their inputs.
-  ``cm_rev_more`` is decoded from every control word in C and goes to the
-  error counters (-6.76 ns), and ``sc_loop_set_r`` is a late redirect that
-  the SDC times as an ordinary port (-6.87 ns). These figures have no
-  wires. The whole core was last placed before the
-  redesign, at -26.68 ns worst setup slack after global placement
-  (``make pnr-place-timing``), and has not been placed since.
+  the next cycle waits for the grants of this cycle. The program TCM fetch
+  grant (-4.31 ns) is a decision that leaves its unit in the cycle of its
+  inputs. ``cm_rev_more`` is decoded from every control word in C and goes
+  to the error counters (-6.76 ns), and ``sc_loop_set_r`` is a late
+  redirect that the SDC times as an ordinary port (-6.87 ns). In decode the
+  taken decision now ends at flops, because the front end stops on
+  decode's registered full flag instead of its take, and decode misses only
+  on the parity injection ``ij_index`` to ``dec_par_r`` (-2.20 ns). Fetch
+  misses on ``cm_fetch_en`` to ``fe_redirect_f1`` (-1.58 ns) and its 1.0 ns
+  share of the taken decision, ``sc_redirect_r`` to ``fe_line_f1``
+  (-0.22 ns). These figures have no wires. The whole core was last placed
+  before the redesign, at -26.68 ns worst setup slack after global
+  placement (``make pnr-place-timing``), and has not been placed since.
 - The reset assertion through the clear pins to the SRAM macro inputs has
   been timed only on one data TCM bank (``make unit-timing UNIT=ldsp_dbank``),
   with 7.76 ns of setup slack and -0.12 ns of hold slack before any hold
