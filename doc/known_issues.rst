@@ -18,14 +18,18 @@ Targets not met or not measured
   cross them in one cycle (``doc/timing.rst``). The late load-store path
   takes 6.3 ns of its 3 ns share in the load-store unit (-3.64 ns), where
   the address adder, the end word and the store-buffer overlap compare run
-  in series, and the data TCM misses its share by 1.06 ns. The E1 request
+  in series, and the data TCM misses its share by 1.06 ns. A rework of the
+  adder, end word and compares with the same cycle behaviour (bank set from
+  a six-bit low sum, each overlap bound in one carry-save sum) was shown
+  equivalent and timed at -3.59 ns, so the share can only be met if R asks
+  for its banks before the overlap check ends, which changes when a blocked
+  access asks. That change is not built. The E1 request
   reaches the core decision ``dt_core_win_r`` 0.88 ns after its late budget
   and ``dma_lost_q`` through 69 cells (-2.06 ns), because the decision for
   the next cycle waits for the grants of this cycle. The program TCM fetch
   grant (-4.31 ns) is a decision that leaves its unit in the cycle of its
   inputs. ``cm_rev_more`` is decoded from every control word in C and goes
-  to the error counters (-6.76 ns), and ``sc_loop_set_r`` is a late
-  redirect that the SDC times as an ordinary port (-6.87 ns). In decode the
+  to the error counters (-6.76 ns). In decode the
   taken decision now ends at flops, because the front end stops on
   decode's registered full flag instead of its take, and decode misses only
   on the parity injection ``ij_index`` to ``dec_par_r`` (-2.20 ns). Fetch

@@ -45,7 +45,7 @@ their budget by name and direction, so the same file serves every unit.
      - 7.5 ns
      - 8.0 ns
      - 0.1 ns
-   * - Taken decision out of the scalar unit (``sc_redirect_r``, ``sc_taken_r``, ``sc_target_r``, ``sc_target_row_r``)
+   * - Taken decision and loop setup out of the scalar unit (``sc_redirect_r``, ``sc_taken_r``, ``sc_target_r``, ``sc_target_row_r``, ``sc_loop_set_r``, ``sc_loop_cnt_r``)
      - 10.0 ns
      - 10.5 ns
      - 0.1 ns
@@ -159,7 +159,9 @@ The figures below are from ``make unit-timing`` on the RTL of revision
 and the store buffer (``ldsp_stbuf``), which is timed alone because its
 overlap check sits on the late load-store path inside the load-store unit.
 Slacks are in ns, and the logic depth of each worst path is given in
-parentheses.
+parentheses. The scalar unit was timed again once the loop setup
+(``sc_loop_set_r``, ``sc_loop_cnt_r``) took the budget of the taken decision,
+which it had missed by 6.87 ns as an ordinary port.
 
 .. list-table::
    :header-rows: 1
@@ -207,12 +209,12 @@ parentheses.
      - -3.54 (19)
    * - ``ldsp_scalar``
      - 5,643
-     - -6.87
-     - 93
+     - -2.14
+     - 61
      - 1.67 (43)
      - 7.40 (41)
      - 0.67 (19)
-     - -6.87 (25)
+     - -2.14 (8)
    * - ``ldsp_srf``
      - 26,125
      - -5.10
@@ -393,10 +395,6 @@ budgets, and in the core it breaks the rule that control leaves a flop:
 
 Ports whose budget does not match their use:
 
-- ``ldsp_scalar``: ``iss_sop_r`` to ``sc_loop_set_r`` (-6.87 ns, 25 cells).
-  Fetch takes the loop-setup redirect like ``sc_redirect_r``, but the SDC
-  does not name it, so the scalar unit must send it by 5.0 ns and fetch
-  takes it to arrive at 5.5 ns.
 - ``ldsp_srf``, ``ldsp_vrf`` and ``ldsp_acc``: a repair request or read
   address to the read error flags (-5.10 ns, -5.99 ns and -5.14 ns). The
   scalar file has a split of its own for the R read, but the vector file and
@@ -404,8 +402,9 @@ Ports whose budget does not match their use:
 - ``ldsp_commit``: 1,665 of its 1,773 failing endpoints, among them
   ``iss_pc_c`` to ``cm_trc_next_pc`` (-5.77 ns), are outputs of the commit
   trace, which only the testbench reads and ``make synth`` removes.
-- ``ldsp_valu``, ``ldsp_vmac`` and ``ldsp_inject``: the parity injection
-  to the parity error outputs (-1.97 ns and -1.81 ns) and the slot valid of
+- ``ldsp_valu``, ``ldsp_vmac``, ``ldsp_scalar`` and ``ldsp_inject``: the
+  parity injection to the parity error outputs (-1.97 ns, -1.81 ns and
+  -2.14 ns) and the slot valid of
   C to ``ij_done`` (-1.92 ns), a few gates between ordinary ports.
 - ``ldsp_apb``: ``paddr`` to the write enables (-2.89 ns), which are decoded
   in the cycle of the access.

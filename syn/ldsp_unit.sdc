@@ -73,8 +73,9 @@ ldsp_path_ports {iss_sop_r} 7.5
 # gets 2.0 ns for the compare and the taken select, fetch 1.0 ns for the
 # target against sequential line select, and the program TCM 3.3 ns for its
 # bank select and the macro address fan-out, because its redirect grant is a
-# flop and the macro address setup is negative.
-ldsp_path_ports {sc_redirect_r sc_taken_r sc_target_r sc_target_row_r} 10.0
+# flop and the macro address setup is negative. A loop setup redirects fetch
+# like a taken branch, so its flag and count take the same budget.
+ldsp_path_ports {sc_redirect_r sc_loop_set_r sc_loop_cnt_r sc_taken_r sc_target_r sc_target_row_r} 10.0
 ldsp_path_ports {fe_line_f1 fe_row_f1} 11.5
 
 # The load-store address, bank set and overlap formed in R from the same
