@@ -43,14 +43,14 @@ module ldsp_apb (
     output     [     14:0] apb_boot,
     output reg [      2:0] apb_elog_clr,
     output reg [     15:0] apb_cnt_clr,
-    // REGISTER WRITES, taken at the end of the access phase
-    output                 apb_scr_ctrl_we,
-    output                 apb_scr_pass_we,
-    output                 apb_inj_array_we,
-    output                 apb_inj_index_we,
-    output                 apb_inj_mask0_we,
-    output                 apb_inj_mask1_we,
-    output                 apb_inj_arm_we
+    // REGISTER WRITES, flops that are high in the access phase of the write
+    output reg             apb_scr_ctrl_we,
+    output reg             apb_scr_pass_we,
+    output reg             apb_inj_array_we,
+    output reg             apb_inj_index_we,
+    output reg             apb_inj_mask0_we,
+    output reg             apb_inj_mask1_we,
+    output reg             apb_inj_arm_we
 );
 
   `include "ldsp_params.vh"
@@ -75,7 +75,7 @@ module ldsp_apb (
 
   wire setup = psel & ~penable;
   wire waiting = psel & penable & ~ready_q;
-  wire write_access = psel & penable & pwrite & ready_q;
+  wire write_decode = (setup | waiting) & pwrite;
 
   // ADDRESS DECODE
   wire [11:0] errcnt_offset = paddr - LDSP_APB_ERRCNT0;
@@ -183,10 +183,58 @@ module ldsp_apb (
     end
   end
 
+  // WRITE DECODE
+  // The APB inputs arrive too late to be decoded in the cycle of the write, so
+  // each target is decoded into its own flop in the setup phase, or in an
+  // access phase that waits out the reset, and that flop alone is the write in
+  // the access phase that follows. Note that these flops share the reset of
+  // ready_q, which is low for one cycle only, so none is ever high while
+  // PREADY is low.
+  reg ctrl_we_q;
+  reg boot_we_q;
+  reg elog_clr_we_q;
+  reg [15:0] cnt_clr_we_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_we_q        <= 1'b0;
+      boot_we_q        <= 1'b0;
+      elog_clr_we_q    <= 1'b0;
+      cnt_clr_we_q     <= 16'd0;
+      apb_scr_ctrl_we  <= 1'b0;
+      apb_scr_pass_we  <= 1'b0;
+      apb_inj_array_we <= 1'b0;
+      apb_inj_index_we <= 1'b0;
+      apb_inj_mask0_we <= 1'b0;
+      apb_inj_mask1_we <= 1'b0;
+      apb_inj_arm_we   <= 1'b0;
+    end else begin
+      ctrl_we_q <= write_decode && paddr == LDSP_APB_CTRL;
+      boot_we_q <= write_decode && paddr == LDSP_APB_BOOT;
+      elog_clr_we_q <= write_decode && paddr == LDSP_APB_ELOG_CLR;
+      cnt_clr_we_q <= 16'd0;
+      if (write_decode) begin
+        if (is_errcnt) cnt_clr_we_q[errcnt_index] <= 1'b1;
+        cnt_clr_we_q[CNT_CYCLES]  <= (paddr == LDSP_APB_CYCLES);
+        cnt_clr_we_q[CNT_BUNDLES] <= (paddr == LDSP_APB_BUNDLES);
+        cnt_clr_we_q[CNT_MACBUSY] <= (paddr == LDSP_APB_MACBUSY);
+        cnt_clr_we_q[CNT_STALLS]  <= (paddr == LDSP_APB_STALLS);
+        cnt_clr_we_q[CNT_REPLAYS] <= (paddr == LDSP_APB_REPLAYS);
+      end
+      apb_scr_ctrl_we  <= write_decode && paddr == LDSP_APB_SCRUB_CTRL;
+      apb_scr_pass_we  <= write_decode && paddr == LDSP_APB_SCRUB_PASS;
+      apb_inj_array_we <= write_decode && paddr == LDSP_APB_INJ_ARRAY;
+      apb_inj_index_we <= write_decode && paddr == LDSP_APB_INJ_INDEX;
+      apb_inj_mask0_we <= write_decode && paddr == LDSP_APB_INJ_MASK0;
+      apb_inj_mask1_we <= write_decode && paddr == LDSP_APB_INJ_MASK1;
+      apb_inj_arm_we   <= write_decode && paddr == LDSP_APB_INJ_ARM;
+    end
+  end
+
   // BOOT REGISTER
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) boot_q <= 13'd0;
-    else if (write_access && paddr == LDSP_APB_BOOT) boot_q <= pwdata[14:2];
+    else if (boot_we_q) boot_q <= pwdata[14:2];
   end
 
   assign apb_boot = {boot_q, 2'b00};
@@ -194,18 +242,6 @@ module ldsp_apb (
   // verilator lint_off UNUSEDSIGNAL
   wire unused_apb = &{1'b0, pwdata[31:15]};  // wider fields are written in their own units
   // verilator lint_on UNUSEDSIGNAL
-
-  // SCRUBBER AND INJECTION WRITES
-  // These registers sit in their own units and take the write at the edge
-  // that ends the access phase, so an armed injection can fire in the next
-  // cycle.
-  assign apb_scr_ctrl_we  = write_access && paddr == LDSP_APB_SCRUB_CTRL;
-  assign apb_scr_pass_we  = write_access && paddr == LDSP_APB_SCRUB_PASS;
-  assign apb_inj_array_we = write_access && paddr == LDSP_APB_INJ_ARRAY;
-  assign apb_inj_index_we = write_access && paddr == LDSP_APB_INJ_INDEX;
-  assign apb_inj_mask0_we = write_access && paddr == LDSP_APB_INJ_MASK0;
-  assign apb_inj_mask1_we = write_access && paddr == LDSP_APB_INJ_MASK1;
-  assign apb_inj_arm_we   = write_access && paddr == LDSP_APB_INJ_ARM;
 
   // CONTROL PULSES
   always @(posedge clk or negedge rst_n) begin
@@ -215,18 +251,10 @@ module ldsp_apb (
       apb_elog_clr <= 3'd0;
       apb_cnt_clr  <= 16'd0;
     end else begin
-      apb_run_req  <= write_access && (paddr == LDSP_APB_CTRL) && pwdata[0];
-      apb_halt_req <= write_access && (paddr == LDSP_APB_CTRL) && pwdata[1];
-      apb_elog_clr <= (write_access && paddr == LDSP_APB_ELOG_CLR) ? pwdata[2:0] : 3'd0;
-      apb_cnt_clr  <= 16'd0;
-      if (write_access) begin
-        if (is_errcnt) apb_cnt_clr[errcnt_index] <= 1'b1;
-        apb_cnt_clr[CNT_CYCLES]  <= (paddr == LDSP_APB_CYCLES);
-        apb_cnt_clr[CNT_BUNDLES] <= (paddr == LDSP_APB_BUNDLES);
-        apb_cnt_clr[CNT_MACBUSY] <= (paddr == LDSP_APB_MACBUSY);
-        apb_cnt_clr[CNT_STALLS]  <= (paddr == LDSP_APB_STALLS);
-        apb_cnt_clr[CNT_REPLAYS] <= (paddr == LDSP_APB_REPLAYS);
-      end
+      apb_run_req  <= ctrl_we_q && pwdata[0];
+      apb_halt_req <= ctrl_we_q && pwdata[1];
+      apb_elog_clr <= elog_clr_we_q ? pwdata[2:0] : 3'd0;
+      apb_cnt_clr  <= cnt_clr_we_q;
     end
   end
 

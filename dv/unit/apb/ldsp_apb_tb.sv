@@ -261,6 +261,26 @@ module ldsp_apb_tb;
     access_phase(write, addr, data, ok, expected, 1'b1);
   endtask
 
+  // A write cut by reset in its access phase drops its strobe with the reset
+  // and is written once after it.
+  task automatic cut_transfer(logic [11:0] addr, logic [31:0] data);
+    logic [31:0] expected;
+    bit ok;
+    setup_phase(1'b1, addr, data, ok, expected);
+    #2;
+    rst_n = 1'b0;
+    boot_ref = '0;
+    #1;
+    if (pready || reg_we !== 7'd0)
+      fail($sformatf("write %h cut by reset: PREADY %b, strobes %b", addr, pready, reg_we));
+    repeat (2) @(negedge clk);
+    if (apb_run_req || apb_halt_req || apb_elog_clr != 0 || apb_cnt_clr != 0 || apb_boot != 0)
+      fail($sformatf("write %h cut by reset moved a control output", addr));
+    rst_n = 1'b1;
+    @(negedge clk);
+    access_phase(1'b1, addr, data, ok, expected, 1'b1);
+  endtask
+
   initial begin
     repeat (2) @(negedge clk);
     if (pslverr !== 1'b0 || apb_boot !== 15'd0 || apb_run_req !== 1'b0)
@@ -278,6 +298,9 @@ module ldsp_apb_tb;
     transfer(1'b0, 12'h001, 32'd0, 1'b1);
     transfer(1'b1, 12'h00e, 32'hffff_ffff, 1'b1);
     transfer(1'b0, 12'hffc, 32'd0, 1'b1);
+    transfer(1'b1, 12'h0d1, 32'd1, 1'b1);
+    transfer(1'b1, 12'h0a2, 32'hffff_ffff, 1'b1);
+    transfer(1'b1, 12'h042, 32'd0, 1'b1);
 
     // RANDOM BACK-TO-BACK TRANSFERS
     for (int i = 0; i < 2000; i++) begin
@@ -304,6 +327,10 @@ module ldsp_apb_tb;
     transfer(1'b0, 12'h00c, 32'd0, 1'b0);
     transfer(1'b1, 12'h0d0, 32'd1, 1'b0);
     transfer(1'b1, 12'h008, 32'd1, 1'b1);
+    cut_transfer(12'h0d0, 32'd1);
+    cut_transfer(12'h00c, 32'h0000_5554);
+    cut_transfer(12'h004, 32'd1);
+    cut_transfer(12'h04c, 32'd0);
 
     if (errors == 0) begin
       $display("PASS");
