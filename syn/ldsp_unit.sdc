@@ -49,8 +49,10 @@ if {[llength [get_ports -quiet psel]]} {
 
 # CORE PORTS
 # A unit port that is also a port of the core keeps the budget of the core SDC.
+# The scrubber and injection units take the APB write data (apb_wdata) straight
+# from pwdata.
 ldsp_ports [get_ports -quiet {s_axi_* port_rst_n psel penable pwrite paddr pwdata prdata pready \
-  pslverr}] 6.25 0.5 6.25 0.5
+  pslverr apb_wdata}] 6.25 0.5 6.25 0.5
 
 # LATE PATHS BETWEEN UNITS
 # An output on such a path must leave by the given time and its input arrives

@@ -115,45 +115,55 @@ puts $summary "Cells [llength [get_cells *]], [format %.0f [expr {[rsz::design_a
 puts $summary ""
 puts $summary [format "%-16s %8s %8s %6s  %s" group slack arrival depth "start -> end"]
 file delete $out/paths.txt
-foreach {name range} $groups {
-  set ends [find_timing_paths -path_delay max -group_path_count 1 -endpoint_path_count 1 {*}$range]
+
+# One line of the summary for the worst of the path ends, 0 when there is none
+proc summary_line {summary name ends} {
   if {[llength $ends] == 0} {
     puts $summary [format "%-16s %8s" $name "no path"]
-    continue
+    return 0
   }
   set path_end [lindex $ends 0]
   lassign [path_summary $path_end] start end depth
   puts $summary [format "%-16s %8s %8s %6d  %s -> %s" $name [ns [$path_end slack]] \
     [ns [$path_end data_arrival_time]] $depth $start $end]
+  return 1
+}
+
+foreach {name range} $groups {
+  set ends [find_timing_paths -path_delay max -group_path_count 1 -endpoint_path_count 1 {*}$range]
+  if {![summary_line $summary $name $ends]} {
+    continue
+  }
   set paths [open $out/paths.txt a]
   puts $paths "=== $name"
   close $paths
   report_checks -path_delay max -group_path_count 1 -fields {fanout} -digits 3 {*}$range >> $out/paths.txt
 }
 
-# RESET ASSERTION AT THE MACROS
-# The reset asserts at a clock edge, and every macro input that it changes
-# must settle before the next edge. Paths through the clear pins of the flops
-# are searched for this line alone, because a flop held in reset ignores its
-# D and would only add false paths to the groups above.
+# RESET ASSERTION
+# The reset asserts at an edge, and every macro input that it changes must
+# settle before the next edge. The APB slave is reset from the rst_n pin
+# through one gate, two edges ahead of the units it writes, so its outputs fall
+# within the cycle in which rst_n falls and must reach those units by their
+# input budget. Paths through the clear pins of the flops are searched for
+# these lines alone, because a flop held in reset ignores its D and would only
+# add false paths to the groups above.
+proc reset_line {summary name delay ends_at} {
+  summary_line $summary $name [find_timing_paths -path_delay $delay -group_path_count 1 \
+    -endpoint_path_count 1 -from [get_ports rst_n] -to $ends_at]
+}
+
 set macro_inputs {}
 foreach pattern {A_MEN A_WEN A_REN A_ADDR* A_DIN* A_BM*} {
   lappend macro_inputs {*}[get_pins -quiet -hierarchical */$pattern]
 }
+set ::sta_preset_clear_arcs_enabled 1
 if {[llength $macro_inputs] && [llength [get_ports -quiet rst_n]]} {
-  set ::sta_preset_clear_arcs_enabled 1
-  foreach {check delay} {setup max hold min} {
-    set ends [find_timing_paths -path_delay $delay -group_path_count 1 -endpoint_path_count 1 \
-      -from [get_ports rst_n] -to $macro_inputs]
-    if {[llength $ends] == 0} {
-      puts $summary [format "%-16s %8s" "reset-$check" "no path"]
-      continue
-    }
-    set path_end [lindex $ends 0]
-    lassign [path_summary $path_end] start end depth
-    puts $summary [format "%-16s %8s %8s %6d  %s -> %s" "reset-$check" [ns [$path_end slack]] \
-      [ns [$path_end data_arrival_time]] $depth $start $end]
-  }
-  set ::sta_preset_clear_arcs_enabled 0
+  reset_line $summary reset-setup max $macro_inputs
+  reset_line $summary reset-hold min $macro_inputs
 }
+if {[llength [get_ports -quiet psel]] && [llength [get_ports -quiet rst_n]] && [llength $outputs]} {
+  reset_line $summary reset-output max $outputs
+}
+set ::sta_preset_clear_arcs_enabled 0
 close $summary
