@@ -257,36 +257,50 @@ task automatic test_apb_map();
   check(halted === 1'b1, "a write to an unmapped offset started the core");
 endtask
 
-// ACCESS IN THE FIRST CYCLE AFTER RESET
-// The setup phase is driven in the first cycle after the release, the earliest transfer that
-// starts after reset. PREADY rises at the third edge after the release, so the transfer ends
-// at the fourth.
-task automatic apb_first_access(bit write, logic [11:0] addr, logic [31:0] wdata,
-                                output logic [31:0] rdata, output bit slverr);
-  int waited = 1;
-  @(posedge clk);
-  #1;
-  rst_n = 1'b1;
-  iss_reset(boot_pc);
-  u_apb.psel = 1'b1;
-  u_apb.penable = 1'b0;
-  u_apb.pwrite = write;
-  u_apb.paddr = addr;
-  u_apb.pwdata = wdata;
-  @(posedge clk);
-  #1;
-  u_apb.penable = 1'b1;
+// END OF A TRANSFER AFTER RESET
+// Waits for PREADY, counting edges from the release of reset, and ends the transfer.
+task automatic apb_finish_access(int waited, int expected, output logic [31:0] rdata,
+                                 output bit slverr);
   do begin
     @(posedge clk);
     waited++;
   end while (pready !== 1'b1 && waited < 8);
-  check(waited == 4, $sformatf("transfer started after reset ended at edge %0d", waited));
+  check(waited == expected, $sformatf(
+        "transfer around reset ended at edge %0d after the release, expected %0d", waited, expected
+        ));
   rdata  = prdata;
   slverr = pslverr;
   #1;
   u_apb.psel = 1'b0;
   u_apb.penable = 1'b0;
   u_apb.pwrite = 1'b0;
+endtask
+
+task automatic apb_setup(bit write, logic [11:0] addr, logic [31:0] wdata);
+  u_apb.psel = 1'b1;
+  u_apb.penable = 1'b0;
+  u_apb.pwrite = write;
+  u_apb.paddr = addr;
+  u_apb.pwdata = wdata;
+endtask
+
+// ACCESS AFTER THE RELEASE
+// With reset held, releases it and drives the setup phase delay cycles later. PREADY rises at
+// the third edge after the release, so a transfer whose setup phase comes in any of the first
+// three cycles ends at the fourth.
+task automatic apb_first_access(bit write, logic [11:0] addr, logic [31:0] wdata,
+                                output logic [31:0] rdata, output bit slverr, input int delay = 0);
+  @(posedge clk);
+  #1;
+  rst_n = 1'b1;
+  iss_reset(boot_pc);
+  repeat (delay) @(posedge clk);
+  if (delay > 0) #1;
+  apb_setup(write, addr, wdata);
+  @(posedge clk);
+  #1;
+  u_apb.penable = 1'b1;
+  apb_finish_access(delay + 1, (delay > 2) ? delay + 2 : 4, rdata, slverr);
 endtask
 
 task automatic apb_hold_reset(int cycles);
@@ -297,19 +311,18 @@ task automatic apb_hold_reset(int cycles);
 endtask
 
 // ACCESS STARTED IN RESET
-// The transfer waits with PREADY low while reset is held and until the third edge after the
-// release, and is served at the edge after that.
+// The setup phase comes in the cycle after rst_n falls, or in the cycle of the fall with
+// in_setup. The transfer waits with PREADY low while reset is held and until the third edge
+// after the release, and is served at the edge after that.
 task automatic apb_reset_access(bit write, logic [11:0] addr, logic [31:0] wdata, int cycles,
-                                output logic [31:0] rdata, output bit slverr);
-  int waited = 0;
-  apb_hold_reset(1);
+                                output logic [31:0] rdata, output bit slverr,
+                                input bit in_setup = 0);
+  if (in_setup) @(posedge clk);
+  else apb_hold_reset(1);
   #1;
-  u_apb.psel = 1'b1;
-  u_apb.penable = 1'b0;
-  u_apb.pwrite = write;
-  u_apb.paddr = addr;
-  u_apb.pwdata = wdata;
-  @(posedge clk);
+  apb_setup(write, addr, wdata);
+  if (in_setup) apb_hold_reset(1);
+  else @(posedge clk);
   #1;
   u_apb.penable = 1'b1;
   repeat (cycles) begin
@@ -319,18 +332,7 @@ task automatic apb_reset_access(bit write, logic [11:0] addr, logic [31:0] wdata
   #1;
   rst_n = 1'b1;
   iss_reset(boot_pc);
-  do begin
-    @(posedge clk);
-    waited++;
-  end while (pready !== 1'b1 && waited < 8);
-  check(waited == 4, $sformatf(
-        "transfer started in reset ended %0d cycles after the release", waited));
-  rdata  = prdata;
-  slverr = pslverr;
-  #1;
-  u_apb.psel = 1'b0;
-  u_apb.penable = 1'b0;
-  u_apb.pwrite = 1'b0;
+  apb_finish_access(0, 4, rdata, slverr);
 endtask
 
 task automatic test_apb_first_cycle();
@@ -393,6 +395,93 @@ task automatic test_apb_first_cycle();
   check(!slverr, "first-cycle write of SCRUB_CTRL answered PSLVERR");
   apb_expect(LDSP_APB_SCRUB_CTRL, 32'h0005_0000);
   apb_write(LDSP_APB_SCRUB_CTRL, 32'h0);
+endtask
+
+// READS CUT BY RESET
+// A read whose setup phase falls in the cycle in which rst_n falls, or in the next one, sees
+// the core state from before reset in its setup phase. It must still return the registers as
+// reset leaves them.
+task automatic test_apb_reset_reads();
+  logic [31:0] data;
+  bit slverr;
+  asm_prologue();
+  asm_end();
+  reset_core();
+  load_program();
+  load_data();
+  /* verilator unroll_disable */
+  for (int in_setup = 0; in_setup < 2; in_setup++) begin
+    string when = in_setup ? "in the cycle of the fall" : "after the fall";
+    apb_reset_access(1'b0, LDSP_APB_ID, 32'h0, 2, data, slverr, in_setup);
+    check(!slverr && data === LDSP_ID_VALUE, $sformatf(
+          "ID read with its setup phase %s: PSLVERR %0b, PRDATA %08h", when, slverr, data));
+    apb_reset_access(1'b0, LDSP_APB_STATUS, 32'h0, 2, data, slverr, in_setup);
+    check(!slverr && data === 32'h1, $sformatf(
+          "STATUS read with its setup phase %s: PSLVERR %0b, PRDATA %08h", when, slverr, data));
+    apb_write(LDSP_APB_BOOT, 32'h0000_0100);
+    apb_reset_access(1'b0, LDSP_APB_BOOT, 32'h0, 2, data, slverr, in_setup);
+    check(!slverr && data === 32'h0, $sformatf(
+          "BOOT read with its setup phase %s: PSLVERR %0b, PRDATA %08h", when, slverr, data));
+    apb_reset_access(1'b0, 12'h018, 32'h0, 2, data, slverr, in_setup);
+    check(
+        slverr && data === 32'h0, $sformatf(
+        "read of unmapped 018 with its setup phase %s: PSLVERR %0b, PRDATA %08h", when, slverr, data
+        ));
+  end
+endtask
+
+// WRITES AROUND THE RELEASE
+// A write of INJ_ARM and of CTRL.RUN with the setup phase in reset and in each of the three
+// cycles after the release. Each must act exactly once, at the edge that ends its access
+// phase. The injection registers are at their reset values, so the injection changes nothing
+// and fires at once.
+task automatic apb_release_write(int delay, logic [11:0] addr, logic [31:0] wdata);
+  logic [31:0] data;
+  bit slverr;
+  if (delay < 0) begin
+    apb_reset_access(1'b1, addr, wdata, 2, data, slverr);
+  end else begin
+    apb_hold_reset(2);
+    apb_first_access(1'b1, addr, wdata, data, slverr, delay);
+  end
+  check(!slverr, $sformatf("write %03h with its setup phase at %0d answered PSLVERR", addr, delay));
+endtask
+
+task automatic test_apb_release_writes();
+  int at;
+  asm_prologue();
+  at = asm_b1(asm_loopi(0, 200, 0));
+  void'(asm_b1(asm_addi(10, 10, 1)));
+  asm_patch(at, asm_here());
+  asm_end();
+  reset_core();
+  load_program();
+  load_data();
+  /* verilator unroll_disable */
+  for (int delay = -1; delay < 3; delay++) begin
+    int fired = inject_fired;
+    apb_release_write(delay, LDSP_APB_INJ_ARM, 32'h1);
+    repeat (8) @(posedge clk);
+    check(inject_fired == fired + 1, $sformatf(
+          "INJ_ARM write with its setup phase at %0d fired %0d injections",
+          delay,
+          inject_fired - fired
+          ));
+    apb_expect(LDSP_APB_INJ_ARM, 32'h0);
+
+    apb_release_write(delay, LDSP_APB_CTRL, 32'h1);
+    clear_trace();
+    iss_check_on = 1;
+    repeat (20) if (halted) @(posedge clk);
+    check(!halted, $sformatf("core did not start after CTRL.RUN with its setup phase at %0d", delay
+          ));
+    wait_until_halted(5000);
+    settle();
+    compare_state();
+    check(iss_commits > 200, $sformatf("only %0d bundles after CTRL.RUN at %0d", iss_commits, delay
+          ));
+    apb_expect(LDSP_APB_BUNDLES, iss_commits);
+  end
 endtask
 
 // RESET IN MID-SCRUB
@@ -537,6 +626,8 @@ task automatic apb_test(input string name, output bit known);
     "apb_first_cycle": test_apb_first_cycle();
     "apb_reset_scrub": test_apb_reset_scrub();
     "apb_reset_inject": test_apb_reset_inject();
+    "apb_reset_reads": test_apb_reset_reads();
+    "apb_release_writes": test_apb_release_writes();
     default: known = 0;
   endcase
 endtask
