@@ -14,9 +14,11 @@ registered squash and replay, voted copies of the hold and squash), and
 DR-40 to DR-47 from a second review of the same plan, in which the reviewer
 worked the cases cycle by cycle and recomputed the budgets. DR-48 to DR-53
 came from the review of the plan that gives the program TCM scrubber walk a
-share of the line banks under loops, and DR-54 to DR-57 from the review of
-the plan that keeps the banks of a replayed access for it. The last
-column names the test or run that covers each one: a top-level test of
+share of the line banks under loops, DR-54 to DR-57 from the review of
+the plan that keeps the banks of a replayed access for it, and DR-58 to
+DR-62 from the review of the plan that moves the APB register write enables
+onto flops. DR-61 is still open and is listed in ``doc/known_issues.rst``.
+The last column names the test or run that covers each one: a top-level test of
 ``dv/tests/ldsp_tests.list``, a unit testbench under ``dv/unit``, or a
 Murphi model, which also checks the rule that the fix replaced and finds the
 failing case with it.
@@ -599,3 +601,61 @@ failing case with it.
        all-bank cases. The repair's first decision is t + 2 by design, and
        the DMA wait bound rests on that.
      - ``bounds_dtcm_replay_traffic``, ``dma_wait``
+   * - DR-58
+     - A write whose access phase waits for ``pready`` after reset was taken
+       to load its decode flop in a wait cycle that is followed by another.
+       The register would then be written early and again at the end of the
+       access phase, so a write of INJ_ARM would arm a second injection that
+       undoes the first, and CTRL.RUN would start the core a cycle early.
+     - high
+     - None needed. The decode flops are on the port reset, as the
+       ``pready`` flop is, and ``pready`` is low in only one cycle after the
+       release. A decode flop is therefore never high while ``pready`` is
+       low, and each write acts once, at the edge that ends its access
+       phase. The bound checker asserts this for every enable.
+     - ``apb_release_writes``, ``dv/unit/apb``, ``dv/bind/ldsp_apb_sva.sv``
+   * - DR-59
+     - A read whose setup phase falls in the cycle in which ``rst_n`` falls,
+       or in the next one, captures the core state from before reset, since
+       the core clears two edges later, and returns it after reset.
+     - medium
+     - None needed. PRDATA and PSLVERR are on the port reset and are
+       captured again in the access phase that waits for ``pready`` after
+       reset, when the core has left reset.
+     - ``apb_reset_reads``, ``defects_apb_in_reset``
+   * - DR-60
+     - The write data reaches the scrubber and injection units straight from
+       ``pwdata``, a core port that arrives at 6.25 ns, while their unit
+       runs timed it as an ordinary input at 5.5 ns.
+     - high
+     - The unit SDC gives ``apb_wdata`` the core port budget. The data goes
+       through one or two gates into the registers, so it needs no flop of
+       its own.
+     - ``make unit-timing UNIT=ldsp_scrub`` and ``UNIT=ldsp_inject`` (the
+       worst input-to-flop paths start at other ports)
+   * - DR-61
+     - When ``rst_n`` falls late in a completing write access, the enable
+       falls through the clear pin of its flop and must reach the receiving
+       unit, which is reset two edges later, before the next edge. No
+       timing run covered that path.
+     - medium
+     - Open. The clear stays, because the specification has ``pready`` fall
+       and the transfer change nothing from the fall of ``rst_n``.
+       ``make unit-timing`` now times the path for the APB slave
+       (``reset-output``), at -2.36 ns against the ordinary output budget,
+       and -2.64 ns before the change. The receiving units have not been
+       timed against that arrival.
+     - ``dv/unit/apb`` (writes cut by reset in the access phase),
+       ``defects_apb_in_reset``, the ``reset-output`` line of
+       ``make unit-timing UNIT=ldsp_apb``
+   * - DR-62
+     - A master that holds the setup phase for two cycles would have its
+       write decoded in the second and taken in both, without an access
+       phase. The plan also newly relies on ``paddr`` and ``pwrite`` holding
+       from the setup phase to the end of the access phase.
+     - low
+     - The interface specification now requires the APB protocol (one setup
+       cycle, then the access phase, address, direction and data held until
+       it ends), and the bound checker asserts it, wait states included.
+     - ``dv/bind/ldsp_apb_sva.sv`` (``a_access_stable``) in every test that
+       uses the APB BFM

@@ -240,6 +240,11 @@ it.
 APB registers
 -------------
 
+The master must keep to the APB protocol. A setup phase lasts one cycle and
+is followed by the access phase, and ``paddr``, ``pwrite`` and ``pwdata`` hold
+from the setup phase until the access phase ends, because the slave decodes a
+write in its setup phase.
+
 Out of reset every transfer completes in its access phase without wait
 states. A read returns the register as it stood in the setup phase. A read of
 an offset not listed below returns PSLVERR with PRDATA 0. A write to such an

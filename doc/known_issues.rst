@@ -33,10 +33,15 @@ Targets not met or not measured
 - ``make pnr`` lays the core out unit by unit, but only ``ldsp_axi`` has
   been run to the end, where it meets every figure. The other 19 unit runs
   have not been made, and the ``ldsp_axi`` run was timed with 6.0 ns on the
-  AXI ports, 0.25 ns less than the core port budget. ``ldsp_apb`` decodes
-  its register write enables from ``paddr`` in the same cycle and misses its
-  unit budget by 2.87 ns (``make unit-timing UNIT=ldsp_apb``), so its run
-  cannot close until those enables come from flops.
+  AXI ports, 0.25 ns less than the core port budget.
+- When ``rst_n`` falls in the access phase of an APB write, the port reset
+  clears the write enables, the control pulses and BOOT of ``ldsp_apb`` at
+  once, and they leave the unit at up to 7.06 ns, 2.36 ns after the ordinary
+  output budget (the ``reset-output`` line of
+  ``make unit-timing UNIT=ldsp_apb``). The units that take them are reset two
+  edges later, so they must see the fall before the next edge. They have not
+  been timed against that arrival, and the layout sign-off does not time
+  paths through clear pins (DR-61).
 - The commit enable still passes through the SECDED decode of the control
   registers in C (their uncorrectable flag and the corrected PC and
   interrupt-enable words). Every other check reaches C as a registered flag

@@ -1162,8 +1162,9 @@ Error injection
 ---------------
 
 ``ldsp_inject`` holds INJ_ARRAY, INJ_INDEX, the 72 mask bits and ARMED. The
-APB slave decodes writes to these registers in the access phase and the
-registers take them at the end of it, so an injection armed by that write
+APB slave decodes a write to one of these registers in its setup phase into a
+flop, which is the write enable in the access phase, and the register takes
+the write at the end of the access phase, so an injection armed by that write
 can fire in the next cycle. Each cycle the unit checks INJ_INDEX against the
 array (an unaligned TCM byte address counts as outside) and fires as the
 table below shows. ARMED clears in the cycle after the firing unless INJ_ARM
@@ -1388,7 +1389,8 @@ so it asserts at once and releases with the core. It clears:
 
 * the AXI port flop (``live_q``) that gates every AXI ready and valid output
   and, through them, every handshake inside the port
-* the APB slave, whose ``pready`` flop falls at once
+* the APB slave, whose ``pready`` flop and write-enable flops fall at once,
+  so a write whose access phase is cut by reset is not taken
 * ``halted_o``, ``err_irq_o`` and ``fatal_o``, which it gates directly
 
 No flop cleared by the port reset drives a macro input. ``make elab`` asserts

@@ -144,6 +144,14 @@ Top-level directed tests
    * - ``apb_first_cycle``
      - APB accesses during reset and in the first cycle after it (ID, BOOT,
        CTRL.RUN, INJ_INDEX, SCRUB_CTRL), also after a reset in mid-run
+   * - ``apb_reset_reads``
+     - reads of ID, STATUS, BOOT and an unmapped offset whose setup phase
+       falls in the cycle in which ``rst_n`` falls or in the next one return
+       the registers as reset leaves them
+   * - ``apb_release_writes``
+     - writes of INJ_ARM and CTRL.RUN with the setup phase in reset and in
+       each of the three cycles after the release fire exactly one injection
+       and start exactly one run, checked against the model
    * - ``apb_reset_scrub``, ``apb_reset_inject``
      - reset at every cycle of the scrubber's read and fix of a correctable
        word, and reset while an injection is armed or its read-modify-write
@@ -545,7 +553,8 @@ end or at the start of its next run, when ``clear_trace`` clears the count.
        replays
      - ``dma_wait_scrub``, ``dma_wait_inject``
    * - Every APB register, PSLVERR, access in the first cycle after reset
-     - ``apb_map``, ``apb_first_cycle``
+     - ``apb_map``, ``apb_first_cycle``, ``apb_reset_reads``,
+       ``apb_release_writes``
    * - Reset in mid-scrub and mid-injection
      - ``apb_reset_scrub``, ``apb_reset_inject``, ``audit_reset_program``
    * - Reset in the cycle of a TCM write
@@ -783,8 +792,9 @@ Unit testbenches
        backpressure, throughput and reset in mid-burst
    * - ``dv/unit/apb``
      - the register map, access types, PSLVERR, the write strobes of the
-       scrubber and injection registers, transfers in reset and in the first
-       cycle after it
+       scrubber and injection registers, unaligned writes, transfers in reset
+       and in the first cycle after it, and writes cut by reset in their
+       access phase
    * - ``dv/unit/scrub``
      - the scrubber and injection units behind the APB slave, against a
        register-level model checked in every cycle: walk order and spacing

@@ -76,7 +76,8 @@ between units. Inputs are driven by ``sg13g2_buf_4`` and outputs load
 0.02 pF. The reset of a unit leaves the reset synchronizer and is timed like
 any other input, as recovery and removal. The APB slave and the port reset
 of the AXI slave follow the ``rst_n`` pin through one gate and take the core
-port budget instead.
+port budget instead. So does the write data of the scrubber and injection
+units (``apb_wdata``), which comes straight from ``pwdata``.
 
 Port delays count from the clock at a flop of the unit (``-reference_pin``),
 not from the clock port. The other units have clock trees too, and a delay
@@ -139,6 +140,11 @@ budgets of this one. It writes ``summary.txt`` and the full paths in
   reset asserts at an edge, and the macro must see these inputs settled at
   the next one. Paths through clear pins are searched for these lines only,
   because a flop held in reset ignores its D input.
+- For the APB slave, the line ``reset-output`` gives the worst path from
+  ``rst_n`` through the clear pins to an output, against the output budget.
+  The slave is reset two edges ahead of the units it writes, so an enable
+  that a late fall of ``rst_n`` clears must still reach them before the next
+  edge.
 
 Note that an input-to-output path between two ordinary ports cannot meet the
 budgets (it arrives at 5.5 ns and must leave by 5.0 ns), because such a path
@@ -362,6 +368,57 @@ in one cycle:
 These figures have no wires, and the whole core has not been placed again
 after the redesign, so the paths between units have no new figure.
 
+APB slave
+~~~~~~~~~
+
+``ldsp_apb`` used to decode its register writes from ``psel``, ``penable``,
+``pwrite`` and ``paddr`` in the access phase. These are core ports that
+arrive at 6.25 ns, so the write enables to the scrubber and injection units
+could not leave by 5.0 ns. The slave now decodes every write target into a
+flop of its own in the setup phase, or in the access phase that waits for
+``pready`` after reset, and that flop is the enable in the access phase that
+follows. The registers are written at the same edge with the same data as
+before. ``make unit-timing UNIT=ldsp_apb`` before and after the change gives:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24
+
+   * - Line
+     - Decode in the access phase
+     - Decode flops
+   * - Worst setup slack, failing endpoints
+     - -2.89 ns, 7
+     - 4.39 ns, 0
+   * - Input to flop
+     - 6.76 ns (12)
+     - 6.67 ns (13)
+   * - Flop to flop
+     - 13.68 ns (7)
+     - 13.84 ns (7)
+   * - Flop to output
+     - 3.78 ns (4)
+     - 4.39 ns (0)
+   * - Input to output
+     - -2.89 ns (6), ``paddr`` to ``apb_inj_array_we``
+     - no path
+   * - Reset (recovery)
+     - 8.52 ns (2)
+     - 8.45 ns (2)
+   * - ``reset-output``
+     - -2.64 ns (6), to ``apb_inj_arm_we``
+     - -2.36 ns (3), to ``apb_boot``
+   * - Cells, area after buffering
+     - 1,176, 15,849 um2
+     - 1,302, 17,353 um2
+
+The ``reset-output`` figures of the first column come from the same script
+run on the tree before the change (``syn/unit_timing.sh TREE ldsp_apb OUT``).
+Every group meets its budget, but ``reset-output`` does not, because an
+output cleared by a fall of ``rst_n`` at 6.25 ns cannot leave by 5.0 ns. The
+receiving units have not been timed against the later arrival (see
+``doc/known_issues.rst``).
+
 Layout unit by unit
 -------------------
 
@@ -463,12 +520,10 @@ straight into flops. The recovery and removal figures are from a separate
 timing run on the final design with the extracted parasitics, because the
 flow's reports do not list them apart.
 
-``ldsp_apb`` was started first and stopped in global routing. Its register
-write enables (``apb_scr_ctrl_we`` and the others) are decoded from
-``paddr`` in the same cycle, so an input-to-output path of a core port
-(6.25 ns) and an ordinary output (5.0 ns) can never meet its budget. The
-setup repair of global routing was still at work on these paths after
-18 minutes when the run was stopped.
+``ldsp_apb`` was first run while its write enables were decoded from
+``paddr`` in the access phase, an input-to-output path that can never meet
+its budget. That run was stopped in global routing, where the setup repair
+was still at work on these paths after 18 minutes.
 
 The power grid of a TCM run and of the whole core is ``syn/ldsp_pdn.tcl``.
 The first whole-core run reported 135 missing Metal1-to-TopMetal1 vias. A new
@@ -835,8 +890,6 @@ Not done yet
 - Of the twenty unit runs of ``make pnr``, only ``ldsp_axi`` has been run to
   the end. The TCM runs have been taken to the power grid only
   (``ldsp_ptcm``), and their floorplans are not proven by a routed run.
-- ``ldsp_apb`` cannot meet the unit budgets until its write enables leave
-  from flops.
 - The whole core has not been placed again since round 1, so the paths
   between units have no figures on this revision.
 - The unit figures of this revision fail in every module timed. The
