@@ -60,8 +60,11 @@ foreach pattern {A_MEN A_WEN A_REN A_ADDR* A_DIN* A_BM*} {
 set ::sta_preset_clear_arcs_enabled 1
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
-    set ends [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1 \
-      -endpoint_path_count 1 -through [get_pins -hierarchical */RESET_B] -to $macro_inputs]
+    set ends {}
+    if {[llength $macro_inputs]} {
+      set ends [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1 \
+        -endpoint_path_count 1 -through [get_pins -hierarchical */RESET_B] -to $macro_inputs]
+    }
     if {[llength $ends] == 0} {
       puts $report "$corner reset $check no path"
       continue
