@@ -30,10 +30,10 @@ Targets not met or not measured
   repair, against the 0.1 ns minimum input delay of ``rst_n``. The other
   units, the core and the sign-off lines have not been run, and neither has
   ``make gate-sim`` on a netlist with the reset synchronizer.
-- ``make pnr`` lays the core out unit by unit, but only ``ldsp_axi`` has
-  been run to the end, where it meets every figure. The other 19 unit runs
-  have not been made, and the ``ldsp_axi`` run was timed with 6.0 ns on the
-  AXI ports, 0.25 ns less than the core port budget.
+- ``make pnr`` lays the core out unit by unit, but only ``ldsp_axi`` and
+  ``ldsp_apb`` have been run to the end, where both meet every figure. The
+  other 18 unit runs have not been made, and the ``ldsp_axi`` run was timed
+  with 6.0 ns on the AXI ports, 0.25 ns less than the core port budget.
 - When ``rst_n`` falls in the access phase of an APB write, the port reset
   clears the write enables, the control pulses and BOOT of ``ldsp_apb`` at
   once, and they leave the unit at up to 7.06 ns, 2.36 ns after the ordinary

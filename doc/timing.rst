@@ -523,7 +523,41 @@ flow's reports do not list them apart.
 ``ldsp_apb`` was first run while its write enables were decoded from
 ``paddr`` in the access phase, an input-to-output path that can never meet
 its budget. That run was stopped in global routing, where the setup repair
-was still at work on these paths after 18 minutes.
+was still at work on these paths after 18 minutes. With the write decode in
+flops the unit was run to the end with two threads in 49 minutes, most of
+it global and detailed routing::
+
+    make pnr UNIT=ldsp_apb JOBS=2
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - ``ldsp_apb`` after routing and extraction
+     - Slow corner
+     - Fast corner
+   * - Worst setup slack (recovery included)
+     - 3.497 ns
+     - 4.201 ns
+   * - Worst hold slack (removal included)
+     - 0.375 ns
+     - 0.030 ns
+   * - Unrouted nets, of 3,359 signal nets
+     - 0
+     -
+   * - Router DRC violations
+     - 0
+     -
+   * - Standard cells and area
+     - 2,462, 28,477 um2
+     -
+
+The worst setup path ends at the ``apb_boot`` output and the worst hold path
+at a PRDATA flop. Most of the 1,285 timing repair buffers are the port
+buffers that placement puts on the 919 inputs and 75 outputs, many of them
+the status words of the read mux. The hold repair after clock tree synthesis
+added 118. The sign-off lines of the reset assertion at the macros read
+``no path``, because the unit has no macros.
 
 The power grid of a TCM run and of the whole core is ``syn/ldsp_pdn.tcl``.
 The first whole-core run reported 135 missing Metal1-to-TopMetal1 vias. A new
@@ -887,11 +921,12 @@ CI, while the generic-netlist check of ``dv/unit/tmr`` stays in CI.
 Not done yet
 ------------
 
-- Of the twenty unit runs of ``make pnr``, only ``ldsp_axi`` has been run to
-  the end. The TCM runs have been taken to the power grid only
+- Of the twenty unit runs of ``make pnr``, only ``ldsp_axi`` and ``ldsp_apb``
+  have been run to the end. The TCM runs have been taken to the power grid only
   (``ldsp_ptcm``), and their floorplans are not proven by a routed run.
 - The whole core has not been placed again since round 1, so the paths
   between units have no figures on this revision.
-- The unit figures of this revision fail in every module timed. The
-  control-path changes that should remove those paths are not in this
-  revision.
+- Of the modules timed with ``make unit-timing``, only ``ldsp_apb`` and
+  ``ldsp_scrub`` meet every group. The eight modules of the control redesign
+  and ``ldsp_inject`` still fail on paths that cross the module in one cycle
+  (``ldsp_inject`` on ``sc_slot_v_c`` to ``ij_done``, -1.92 ns).
