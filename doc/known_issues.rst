@@ -14,7 +14,7 @@ Targets not met or not measured
   between D and R keeps the issue decision away from the front end, and the
   squash, restart PC and replay request leave C from flops. In
   ``make unit-timing`` every flop-to-flop path of the twenty units meets
-  the period, but fifteen units still miss their budgets on paths that
+  the period, but fourteen units still miss their budgets on paths that
   cross them in one cycle (``doc/timing.rst``). The late load-store path
   takes 6.3 ns of its 3 ns share in the load-store unit (-3.64 ns), where
   the address adder, the end word and the store-buffer overlap compare run
@@ -44,13 +44,18 @@ Targets not met or not measured
   repair, against the 0.1 ns minimum input delay of ``rst_n``. The other
   units, the core and the sign-off lines have not been run, and neither has
   ``make gate-sim`` on a netlist with the reset synchronizer.
-- ``make pnr`` lays the core out unit by unit, but only ``ldsp_axi`` has
-  been run to the end, where it meets every figure. The other 19 unit runs
-  have not been made, and the ``ldsp_axi`` run was timed with 6.0 ns on the
-  AXI ports, 0.25 ns less than the core port budget. ``ldsp_apb`` decodes
-  its register write enables from ``paddr`` in the same cycle and misses its
-  unit budget by 2.89 ns (``make unit-timing UNIT=ldsp_apb``), so its run
-  cannot close until those enables come from flops.
+- ``make pnr`` lays the core out unit by unit, but only ``ldsp_axi`` and
+  ``ldsp_apb`` have been run to the end, where both meet every figure. The
+  other 18 unit runs have not been made, and the ``ldsp_axi`` run was timed
+  with 6.0 ns on the AXI ports, 0.25 ns less than the core port budget.
+- When ``rst_n`` falls in the access phase of an APB write, the port reset
+  clears the write enables, the control pulses and BOOT of ``ldsp_apb`` at
+  once, and they leave the unit at up to 7.06 ns, 2.36 ns after the ordinary
+  output budget (the ``reset-output`` line of
+  ``make unit-timing UNIT=ldsp_apb``). The units that take them are reset two
+  edges later, so they must see the fall before the next edge. They have not
+  been timed against that arrival, and the layout sign-off does not time
+  paths through clear pins (DR-61).
 - The commit enable still passes through the SECDED decode of the control
   registers in C (their uncorrectable flag and the corrected PC and
   interrupt-enable words). Every other check reaches C as a registered flag
