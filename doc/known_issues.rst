@@ -13,39 +13,57 @@ Targets not met or not measured
   voted registered copies, the store-buffer head is registered, a buffer
   between D and R keeps the issue decision away from the front end, and the
   squash, restart PC and replay request leave C from flops. In
-  ``make unit-timing`` every flop-to-flop path of the eight changed modules
-  now meets the period, but the paths that cross a module in one cycle still
-  miss their unit budgets: ``ls_core_req_e1`` to the core decision
-  ``dt_core_win_r`` in the data TCM (-9.30 ns, a part of the late load-store
-  path that the SDC does not yet name), ``sc_redirect_r`` to ``dec_take_d``
-  (-6.43 ns), the trace outputs of commit (-6.94 ns), the store-buffer
-  overlap check in R (-4.33 ns), the program TCM fetch grant (-3.75 ns) and
-  the late load-store path itself (-3.40 ns against its 3 ns share). These
-  figures have no wires. The whole core was last placed before the
-  redesign, at -26.68 ns worst setup slack after global placement
-  (``make pnr-place-timing``), and has not been placed since.
+  ``make unit-timing`` every flop-to-flop path of the twenty units meets
+  the period, but fourteen units still miss their budgets on paths that
+  cross them in one cycle (``doc/timing.rst``). The late load-store path
+  takes 6.3 ns of its 3 ns share in the load-store unit (-3.64 ns), where
+  the address adder, the end word and the store-buffer overlap compare run
+  in series, and the data TCM misses its share by 1.06 ns. A rework of the
+  adder, end word and compares with the same cycle behaviour (bank set from
+  a six-bit low sum, each overlap bound in one carry-save sum) was shown
+  equivalent and timed at -3.59 ns, so the share can only be met if R asks
+  for its banks before the overlap check ends, which changes when a blocked
+  access asks. That change is not built. The E1 request
+  reaches the core decision ``dt_core_win_r`` 0.88 ns after its late budget
+  and ``dma_lost_q`` through 69 cells (-2.06 ns), because the decision for
+  the next cycle waits for the grants of this cycle. The program TCM fetch
+  grant (-4.31 ns) is a decision that leaves its unit in the cycle of its
+  inputs. ``cm_rev_more`` is decoded from every control word in C and goes
+  to the error counters (-6.76 ns). In decode the
+  taken decision now ends at flops, because the front end stops on
+  decode's registered full flag instead of its take, and decode misses only
+  on the parity injection ``ij_index`` to ``dec_par_r`` (-2.20 ns). Fetch
+  misses on ``cm_fetch_en`` to ``fe_redirect_f1`` (-1.58 ns) and its 1.0 ns
+  share of the taken decision, ``sc_redirect_r`` to ``fe_line_f1``
+  (-0.22 ns). These figures have no wires. The whole core was last placed
+  before the redesign, at -26.68 ns worst setup slack after global
+  placement (``make pnr-place-timing``), and has not been placed since.
 - The reset assertion through the clear pins to the SRAM macro inputs has
   been timed only on one data TCM bank (``make unit-timing UNIT=ldsp_dbank``),
   with 7.76 ns of setup slack and -0.12 ns of hold slack before any hold
   repair, against the 0.1 ns minimum input delay of ``rst_n``. The other
   units, the core and the sign-off lines have not been run, and neither has
   ``make gate-sim`` on a netlist with the reset synchronizer.
-- ``make pnr`` lays the core out unit by unit. Five of its twenty runs have
-  been made to the end (``make pnr-report``). ``ldsp_axi``, ``ldsp_sync``,
-  ``ldsp_repair`` and ``ldsp_scrub`` meet every figure, and the ``ldsp_axi``
-  run was timed with 6.0 ns on the AXI ports, 0.25 ns less than the core
-  port budget. ``ldsp_inject`` is routed with no violation but misses setup
-  by 2.16 ns at the slow corner and 1.34 ns at the fast corner, at
-  ``ij_par_fire`` and ``ij_done``. ``ldsp_errctl`` meets its unit budgets
-  but was stopped after 41 minutes in detailed routing with 1,463 router
-  violations left, at 56 % utilization after its hold repair. The other
-  fourteen runs have not been made. ``ldsp_decode``, ``ldsp_commit``,
-  ``ldsp_scalar``, ``ldsp_srf``, ``ldsp_valu`` and ``ldsp_inject`` miss their
-  unit budgets by 1.92 ns to 6.87 ns on paths that cross them in one cycle
-  (``make unit-timing``), so their runs cannot close. ``ldsp_apb`` decodes
-  its register write enables from ``paddr`` in the same cycle and misses its
-  unit budget by 2.87 ns (``make unit-timing UNIT=ldsp_apb``), so its run
-  cannot close until those enables come from flops.
+- ``make pnr`` lays the core out unit by unit. Six of its twenty runs have
+  been made to the end (``make pnr-report``). ``ldsp_axi``, ``ldsp_apb``,
+  ``ldsp_sync``, ``ldsp_repair`` and ``ldsp_scrub`` meet every figure, and
+  the ``ldsp_axi`` run was timed with 6.0 ns on the AXI ports, 0.25 ns less
+  than the core port budget. ``ldsp_inject`` is routed with no violation but
+  misses setup by 2.16 ns at the slow corner and 1.34 ns at the fast corner,
+  at ``ij_par_fire`` and ``ij_done``, on the path from the slot valid of C
+  that ``make unit-timing`` gives at -1.92 ns. ``ldsp_errctl`` meets its
+  unit budgets but was stopped after 41 minutes in detailed routing with
+  1,463 router violations left, at 56 % utilization after its hold repair.
+  The runs of these five small units were made on revision 90a10de, before
+  the APB and D take changes. The other thirteen runs have not been made.
+- When ``rst_n`` falls in the access phase of an APB write, the port reset
+  clears the write enables, the control pulses and BOOT of ``ldsp_apb`` at
+  once, and they leave the unit at up to 7.06 ns, 2.36 ns after the ordinary
+  output budget (the ``reset-output`` line of
+  ``make unit-timing UNIT=ldsp_apb``). The units that take them are reset two
+  edges later, so they must see the fall before the next edge. They have not
+  been timed against that arrival, and the layout sign-off does not time
+  paths through clear pins (DR-61).
 - The commit enable still passes through the SECDED decode of the control
   registers in C (their uncorrectable flag and the corrected PC and
   interrupt-enable words). Every other check reaches C as a registered flag
@@ -65,17 +83,18 @@ Targets not met or not measured
   the classes, and the proportional draw gave the hold copies one run.
 - The unbounded proof of the data TCM arbiter (``ldsp_dtcm_arb`` task
   ``prove`` of ``make formal``) runs without upsets, and so without replays,
-  and passed in 762 s on a loaded machine. The banks kept for a replayed
+  and passed in 198 s alone and in 1,047 s at a load of about 20 on 8
+  cores. The banks kept for a replayed
   access are proved only by the bounded task, to depth 22 with replays,
   repairs, injections and correctable reads. An unbounded proof with replays
   had not finished after 40 minutes.
 - ``make ci`` no longer meets the half hour it aims at. On a clean clone it
   took 2,205 s on 8 cores while two other proofs ran beside it: the
   instrumented top-level tests took 1,598 s beside 1,437 s of mutants, and
-  the unbounded data TCM proof ran to its 1,800 s limit in that run. That
-  proof (abc pdr, now without replays) ended in 762 s in one run and took
-  over 17 minutes in another on an equivalent model, so ``make formal`` now
-  gives each proof an hour, which can lengthen ``make ci``. A core
+  the unbounded data TCM proof ran to its 1,800 s limit in that run. Without
+  replays that proof still ran past an hour in a later CI run, and it now
+  runs on a model with the banks' code words cut (198 s alone). ``make
+  formal`` gives each proof an hour, which can lengthen ``make ci``. A core
   token stands for one core, but a unit testbench build runs two compiler
   processes and a mutant copy of the top-level testbench four, so the
   machine is oversubscribed while they build.
@@ -98,6 +117,20 @@ Failing tests
 -------------
 
 Tests that fail are listed here and in ``dv/tests/known_fail.list``.
+
+- ``apbseq_clear_read``: a clear written over APB acts one edge after the end
+  of the write's access phase, while a read returns the register as it stood
+  in its setup phase. A read in the transfer right after the write therefore
+  still sees the old state. This holds for every ERRCNT, CYCLES, BUNDLES,
+  MACBUSY, STALLS and REPLAYS write and for each ELOG_CLR bit, and
+  ``err_irq_o`` falls one edge late as well. SCRUB_PASS, the SCRUB_CTRL flag
+  clear and the RW registers take their writes at the end of the access
+  phase. For example, with the core halted after a run, ERRCNT[PTCM] holds 1
+  and a write of 0x044 is followed directly by a read of 0x044, which
+  returns 1 instead of 0. The read one transfer later returns 0. CYCLES
+  cleared while a program runs reads 0x18 in the next transfer and 2 in the
+  one after, and after ELOG_CLR bit 2 a STATUS read in the next cycle returns
+  0x5 instead of 0x1.
 
 
 Weaknesses found

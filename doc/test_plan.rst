@@ -144,6 +144,14 @@ Top-level directed tests
    * - ``apb_first_cycle``
      - APB accesses during reset and in the first cycle after it (ID, BOOT,
        CTRL.RUN, INJ_INDEX, SCRUB_CTRL), also after a reset in mid-run
+   * - ``apb_reset_reads``
+     - reads of ID, STATUS, BOOT and an unmapped offset whose setup phase
+       falls in the cycle in which ``rst_n`` falls or in the next one return
+       the registers as reset leaves them
+   * - ``apb_release_writes``
+     - writes of INJ_ARM and CTRL.RUN with the setup phase in reset and in
+       each of the three cycles after the release fire exactly one injection
+       and start exactly one run, checked against the model
    * - ``apb_reset_scrub``, ``apb_reset_inject``
      - reset at every cycle of the scrubber's read and fix of a correctable
        word, and reset while an injection is armed or its read-modify-write
@@ -545,7 +553,8 @@ end or at the start of its next run, when ``clear_trace`` clears the count.
        replays
      - ``dma_wait_scrub``, ``dma_wait_inject``
    * - Every APB register, PSLVERR, access in the first cycle after reset
-     - ``apb_map``, ``apb_first_cycle``
+     - ``apb_map``, ``apb_first_cycle``, ``apb_reset_reads``,
+       ``apb_release_writes``
    * - Reset in mid-scrub and mid-injection
      - ``apb_reset_scrub``, ``apb_reset_inject``, ``audit_reset_program``
    * - Reset in the cycle of a TCM write
@@ -667,6 +676,82 @@ another bundle behind it fills it.
        zero to five bundles behind it, so the transfer is in R when C
        decides the replay and when the squash acts
 
+APB transfer sequences
+----------------------
+
+These tests pin the APB slave down at the ports, so that a change of its
+internal timing shows. Transfers run back to back, each setup phase in the
+cycle after the previous access phase, unless a test asks for idle cycles
+(``back_to_back`` in the APB BFM, off by default). In every test PREADY is
+checked in every cycle: 0 while ``rst_n`` is low and until the third edge after
+its release, and 1 otherwise. Until the core leaves reset ``halted_o`` must be 1
+and ``err_irq_o`` and ``fatal_o`` 0. Expected values come from the register
+table of the interface specification and from the model. On the current RTL
+every test below passes except ``apbseq_clear_read`` (see the known issues).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Covers
+   * - ``apbseq_mix``
+     - about 3,000 random transfers with the core halted: writes of every RW and
+       clearing register, ELOG_CLR, CTRL with HALT (alone or with RUN), reads
+       of every register and of unmapped offsets, and writes to read-only and
+       unmapped offsets. Nine in ten transfers follow the previous one with no
+       idle cycle, and a write is often read back in the next transfer. Every
+       read is checked against the register table, and the program TCM holds
+       only HALT bundles, so a core that starts shows in BUNDLES and PC
+   * - ``apbseq_write_read``
+     - each RW register read, written and read again in consecutive
+       transfers, and pairs of writes to two registers before either is read.
+       A program with MACs, load-use waits, a replay and a trap runs first,
+       then both scrubber walks over corrupted words. A SCRUB_CTRL write clears
+       the flags read in the next cycle, and SCRUB_PASS reads 0 right after
+       its write. INJ_ARM with NONE reads 1 then 0, and a waiting PIPE
+       injection reads 1 until a write of 0
+   * - ``apbseq_clear_read``
+     - after the same program and walks, the error counters of three arrays
+       and the five performance counters are nonzero, and each must read 0 in
+       the transfer right after its own write and keep its count until then.
+       Each ELOG_CLR bit clears only its own record, seen in the next
+       transfer, and ``err_irq_o`` falls at the edge that ends the write. A
+       CYCLES read right after its clear while running returns 0 or 1, and
+       the next one 2 more
+   * - ``apbseq_errors``
+     - a write to every read-only register and every unmapped word offset,
+       right after a write to an RW register and right before another. Each
+       answers PSLVERR, the RW registers keep their own data, the next
+       transfer answers without error, and a read-only register keeps its
+       value
+   * - ``apbseq_unaligned``
+     - the same for the three unaligned byte offsets of every register, which
+       are not in the register table
+   * - ``apbseq_reset``
+     - a transfer whose setup phase is driven from three cycles before the
+       release of ``rst_n`` to three cycles after it, for every writable
+       register, CTRL.HALT, ELOG_CLR, INJ_ARM, an ID read, and writes to STATUS
+       and to an unmapped offset. The access phase must end at the fourth edge
+       after the release (or at its own second edge when later), the write
+       must be read back in the next cycle, and a CTRL.RUN placed the same way
+       must start a program that then matches the model
+   * - ``apbseq_inject``
+     - INJ_ARM reads 1 in the cycle after its write and 0 from the next one
+       for scalar register injections, also when the target registers are
+       rewritten while a PIPE injection waits, and a PIPE injection disarmed in
+       the next transfer never fires. Data and program TCM injections change
+       their word by exactly the mask. A program then reads every flipped
+       word, and the log, trap record and counters must match the model
+   * - ``apbseq_run_halt``
+     - BOOT written in the cycle before CTRL.RUN, CTRL.RUN and CTRL.HALT among
+       writes and reads of other registers, RUN and HALT in consecutive
+       transfers in both orders, and CTRL written with both bits while running
+       and while halted. Every STATUS read must equal ``halted_o``, ``fatal_o``
+       and ``err_irq_o`` as they stood in its setup phase, two CYCLES reads in
+       a row while running differ by exactly 2 and while halted by 0, and PC,
+       BUNDLES and the end state match the model
+
 Random programs
 ---------------
 
@@ -758,7 +843,8 @@ Unit testbenches
        bodies, a partial DMA write holding a bank at the replay), one replay
        for each of two or three flipped words in neighbouring bundles, one
        replay when a wrong-path bundle with a flipped word waits in a model
-       of the D to R buffer, program TCM repair, DMA-read rewrite, injection
+       of the D to R buffer or is dropped by the redirect with the buffer
+       empty, program TCM repair, DMA-read rewrite, injection
        into the program TCM and the fetch buffer, scrub reads, and a partial
        DMA stream against redirects
    * - ``dv/unit/lsu``
@@ -783,8 +869,9 @@ Unit testbenches
        backpressure, throughput and reset in mid-burst
    * - ``dv/unit/apb``
      - the register map, access types, PSLVERR, the write strobes of the
-       scrubber and injection registers, transfers in reset and in the first
-       cycle after it
+       scrubber and injection registers, unaligned writes, transfers in reset
+       and in the first cycle after it, and writes cut by reset in their
+       access phase
    * - ``dv/unit/scrub``
      - the scrubber and injection units behind the APB slave, against a
        register-level model checked in every cycle: walk order and spacing
@@ -2217,7 +2304,10 @@ SRAM macro outputs, and covers that show each bound is reached.
        beat that won the decision is granted in the next cycle, and every
        bank held in a cycle was known to be held when that cycle's grants
        were decided
-     - ``ldsp_dtcm`` alone. Core, drain, DMA and scrubber requests are free,
+     - ``ldsp_dtcm`` alone, with the SRAM macros and the code words that
+       each bank captures and issues cut to free values (these feed only
+       the macros and the read-modify-write merge). Core, drain, DMA and
+       scrubber requests are free,
        and a DMA beat keeps its fields until granted. The load-store unit
        shows a core request in E1 only for an access that was granted its
        banks from R in the cycle before, with that bank set. The scrubber's

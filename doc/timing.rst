@@ -45,7 +45,7 @@ their budget by name and direction, so the same file serves every unit.
      - 7.5 ns
      - 8.0 ns
      - 0.1 ns
-   * - Taken decision out of the scalar unit (``sc_redirect_r``, ``sc_taken_r``, ``sc_target_r``, ``sc_target_row_r``)
+   * - Taken decision and loop setup out of the scalar unit (``sc_redirect_r``, ``sc_taken_r``, ``sc_target_r``, ``sc_target_row_r``, ``sc_loop_set_r``, ``sc_loop_cnt_r``)
      - 10.0 ns
      - 10.5 ns
      - 0.1 ns
@@ -56,6 +56,10 @@ their budget by name and direction, so the same file serves every unit.
    * - Load-store request, bank set and row formed in R (``ls_core_*_r``)
      - 11.0 ns
      - 11.5 ns
+     - 0.1 ns
+   * - Core decision out of the data TCM (``dt_core_win_r``)
+     - 13.5 ns
+     - 14.0 ns
      - 0.1 ns
    * - TCM read data (``pt_line0_f2``, ``pt_line1_f2``, ``dt_rdata_e2``)
      - 9.0 ns
@@ -76,7 +80,8 @@ between units. Inputs are driven by ``sg13g2_buf_4`` and outputs load
 0.02 pF. The reset of a unit leaves the reset synchronizer and is timed like
 any other input, as recovery and removal. The APB slave and the port reset
 of the AXI slave follow the ``rst_n`` pin through one gate and take the core
-port budget instead.
+port budget instead. So does the write data of the scrubber and injection
+units (``apb_wdata``), which comes straight from ``pwdata``.
 
 Port delays count from the clock at a flop of the unit (``-reference_pin``),
 not from the clock port. The other units have clock trees too, and a delay
@@ -101,6 +106,12 @@ operands, so the split begins at the register indices of decode:
   3.8 ns for the bank priority and the whole-access grant. The ports are
   matched by the pattern ``ls_core_*_r``, so a request port of R must be
   named that way.
+- The core grant is not a flop of the data TCM. It is registered in the
+  voted hold copies of the load-store unit, so the decision for the access
+  entering E1 (``dt_core_win_r``) goes back to that unit in the same cycle.
+  The data TCM gets 2.0 ns from the bank set to the decision and the
+  load-store unit 1.3 ns for the hold select and the fan-out to its six
+  copies, which brings this branch to the same 15.3 ns as the grant flops.
 
 The TCM read data is not a control signal, but it leaves a macro 7.3 ns to
 7.5 ns after the clock and is only captured or checked in the next unit, so
@@ -139,14 +150,24 @@ budgets of this one. It writes ``summary.txt`` and the full paths in
   reset asserts at an edge, and the macro must see these inputs settled at
   the next one. Paths through clear pins are searched for these lines only,
   because a flop held in reset ignores its D input.
+- For the APB slave, the line ``reset-output`` gives the worst path from
+  ``rst_n`` through the clear pins to an output, against the output budget.
+  The slave is reset two edges ahead of the units it writes, so an enable
+  that a late fall of ``rst_n`` clears must still reach them before the next
+  edge.
 
 Note that an input-to-output path between two ordinary ports cannot meet the
 budgets (it arrives at 5.5 ns and must leave by 5.0 ns), because such a path
 breaks the rule it is derived from.
 
-The figures below are from ``make unit-timing`` on the revision before the
-control paths were moved onto flops. Slacks are in ns, and the logic depth of
-each worst path is given in parentheses.
+The figures below are from ``make unit-timing`` on the RTL of revision
+``90a10de`` with the budgets above. They cover every unit of ``make pnr``
+and the store buffer (``ldsp_stbuf``), which is timed alone because its
+overlap check sits on the late load-store path inside the load-store unit.
+Slacks are in ns, and the logic depth of each worst path is given in
+parentheses. The scalar unit was timed again once the loop setup
+(``sc_loop_set_r``, ``sc_loop_cnt_r``) took the budget of the taken decision,
+which it had missed by 6.87 ns as an ordinary port.
 
 .. list-table::
    :header-rows: 1
@@ -161,272 +182,358 @@ each worst path is given in parentheses.
      - Flop to output
      - Input to output
    * - ``ldsp_fetch``
-     - 14,796
-     - -6.42
-     - 25
-     - -0.55 (29)
-     - 5.86 (43)
-     - -4.00 (39)
-     - -6.42 (3)
+     - 14,814
+     - -1.66
+     - 30
+     - 2.53 (18)
+     - 8.46 (29)
+     - -0.53 (26)
+     - -1.66 (4)
    * - ``ldsp_ptcm``
-     - 4,436
-     - -8.29
-     - 5
-     - 1.37 (9)
-     - 7.43 (2)
-     - 0.18 (18)
-     - -8.29 (6)
-   * - ``ldsp_decode``
-     - 3,088
-     - -6.21
-     - 2
-     - 1.61 (15)
-     - 11.69 (16)
-     - 0.22 (0)
-     - -6.21 (1)
-   * - ``ldsp_issue``
-     - 42,152
-     - -3.56
-     - 1,693
-     - -1.03 (54)
-     - 4.46 (53)
-     - 1.06 (22)
-     - -3.56 (20)
-   * - ``ldsp_lsu``
-     - 54,261
-     - -2.14
-     - 939
-     - -0.66 (41)
-     - 9.21 (33)
-     - -1.95 (37)
-     - -2.14 (8)
-   * - ``ldsp_stbuf``
-     - 32,041
-     - -4.25
-     - 867
-     - 7.57 (12)
-     - 9.94 (27)
-     - -1.33 (28)
-     - -4.25 (22)
-   * - ``ldsp_dtcm``
-     - 35,671
-     - -9.05
-     - 79
-     - 0.29 (55)
-     - 5.48 (56)
-     - -3.86 (49)
-     - -9.05 (48)
-   * - ``ldsp_commit``
-     - 14,314
-     - -8.27
-     - 1,933
-     - 1.04 (46)
-     - 5.40 (50)
-     - -7.18 (58)
-     - -8.27 (42)
-
-Every module fails mainly on paths that cross it in one cycle, which the
-budgets forbid. The worst of each:
-
-- ``ldsp_fetch``: ``sc_redirect_r`` to ``fe_redirect_f1`` (-6.42 ns), and
-  ``last_line_q`` to ``fe_redirect_f1`` through 39 cells (-4.00 ns).
-- ``ldsp_ptcm``: ``fe_line_f1`` to the DMA grant ``pt_dma_gnt`` (-8.29 ns).
-- ``ldsp_decode``: ``sc_redirect_r`` to the D take ``dec_take_d``
-  (-6.21 ns).
-- ``ldsp_issue``: the vector register indices of decode to ``iss_issue_r``
-  (-3.56 ns), and to the E1 parity flop through 54 cells (-1.03 ns).
-- ``ldsp_lsu``: ``ij_index`` to ``ls_par_err_c`` (-2.14 ns), the
-  store-buffer pointers to ``ls_sb_err_syn`` (-1.95 ns), and the R operand
-  ``iss_sop_r`` to the E1 pointer register (-0.66 ns).
-- ``ldsp_stbuf``: ``check_word_i`` to ``overlap_o`` (-4.25 ns), and the head
-  pointer to the drain code ``ls_drn_code`` (-1.33 ns).
-- ``ldsp_dtcm``: ``axi_dt_addr`` to the scrubber grant ``dt_scr_gnt``
-  through 48 cells (-9.05 ns), because every grant is formed from this
-  cycle's requests.
-- ``ldsp_commit``: ``iss_pc_c`` to the loop count ``cm_lc1`` (-8.27 ns), and
-  the control registers to ``cm_rev_more`` through 58 cells (-7.18 ns).
-
-After the control redesign
-~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The same eight modules after the redesign (registered data TCM grants and E1
-hold copies, registered store-buffer head, the D to R buffer, the registered
-squash and replay, fetch requests from flops and the redirect grant decided
-from the transfer in R), again from ``make unit-timing`` with the same
-budgets:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 10 10 10 14 14 14 14
-
-   * - Module
-     - Cells
-     - Worst (ns)
-     - Failing
-     - Input to flop
-     - Flop to flop
-     - Flop to output
-     - Input to output
-   * - ``ldsp_fetch``
-     - 14,775
-     - -1.50
-     - 16
-     - 2.50 (14)
-     - 8.67 (28)
-     - -0.76 (26)
-     - -1.50 (5)
-   * - ``ldsp_ptcm``
-     - 4,484
-     - -3.75
+     - 4,664
+     - -4.31
      - 5
      - 2.96 (1)
      - 7.43 (2)
-     - 0.58 (21)
-     - -3.75 (14)
-   * - ``ldsp_decode``
-     - 4,166
-     - -6.43
-     - 2
-     - 1.17 (20)
-     - 11.47 (20)
-     - 0.22 (0)
-     - -6.43 (4)
-   * - ``ldsp_issue``
-     - 42,422
-     - -3.49
-     - 1,706
-     - -1.39 (61)
-     - 4.31 (58)
-     - 0.95 (22)
-     - -3.49 (18)
-   * - ``ldsp_lsu``
-     - 57,208
-     - -3.40
-     - 690
-     - -0.57 (39)
-     - 5.20 (56)
-     - -1.83 (40)
-     - -3.40 (35)
-   * - ``ldsp_stbuf``
-     - 34,697
-     - -4.33
-     - 683
-     - 2.43 (38)
-     - 5.18 (52)
-     - -1.90 (33)
-     - -4.33 (20)
-   * - ``ldsp_dtcm``
-     - 36,172
-     - -9.30
-     - 100
-     - -1.41 (63)
-     - 3.96 (60)
-     - -3.93 (45)
-     - -9.30 (48)
-   * - ``ldsp_commit``
-     - 14,404
-     - -6.94
-     - 1,773
-     - 2.12 (42)
-     - 5.26 (50)
-     - -6.94 (58)
-     - -5.83 (30)
-
-Every path from a flop to a flop now meets the period inside each module,
-including the paths into the grant flops of the data TCM (3.96 ns of slack)
-and into the hold copies and store-buffer head registers of the load-store
-unit (5.20 ns). The paths that still fail are the ones that cross a module
-in one cycle:
-
-- ``ldsp_dtcm``: ``ls_core_req_e1`` to the core decision ``dt_core_win_r``
-  (-9.30 ns). The decision returns to the hold copies in the load-store unit,
-  so it is part of the late load-store path, but the SDC does not yet give
-  ``dt_core_win_r`` and the E1 request the late budget, so it is timed as an
-  ordinary port pair.
-- ``ldsp_lsu``: ``iss_sop_r`` to ``ls_core_req_r`` (-3.40 ns), which is the
-  late load-store path itself. Its share of the split (``iss_sop_r`` at
-  8.0 ns, ``ls_core_req_r`` out by 11.0 ns) is 3 ns, and the address, bank
-  set and overlap take 6.1 ns.
-- ``ldsp_decode``: ``sc_redirect_r`` to ``dec_take_d`` (-6.43 ns). The
-  taken branch still stops D in its own cycle.
-- ``ldsp_commit``: the control registers to ``cm_rev_more`` (-6.94 ns) and
-  ``iss_pc_c`` to ``cm_trc_next_pc`` (-5.83 ns). Both outputs feed only the
-  commit trace of the testbench, which ``make synth`` removes, but the unit
-  run keeps them.
-- ``ldsp_ptcm``: ``fe_replay_f1`` to the fetch grant ``pt_gnt_f1``
-  (-3.75 ns), a grant that returns to fetch in its own cycle.
-- ``ldsp_stbuf`` and ``ldsp_lsu``: the R overlap check (``check_word_i`` to
-  ``overlap_o``, -4.33 ns) and the store-buffer error outputs (-1.83 ns and
-  -1.90 ns).
-
-These figures have no wires, and the whole core has not been placed again
-after the redesign, so the paths between units have no new figure.
-
-Before the unit runs of ``make pnr`` we timed the smaller modules on this
-revision with ``make unit-timing``, to pick the runs that can close. Decode
-and commit are timed again here. Each failing module fails on a path that
-crosses it in one cycle, which the budgets forbid, so its layout cannot
-close either.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 10 10 10 54
-
-   * - Module
-     - Cells
-     - Worst (ns)
-     - Failing
-     - Worst path
-   * - ``ldsp_sync``
-     - 2
-     - 4.40
-     - 0
-     - ``q_o`` to the output port (flop to output)
-   * - ``ldsp_repair``
-     - 320
-     - 3.84
-     - 0
-     - entry valid copy to ``rp_pt_req`` (flop to output)
-   * - ``ldsp_scrub``
-     - 719
-     - 2.65
-     - 0
-     - walk wait counter to ``scr_dt_req`` (flop to output)
-   * - ``ldsp_errctl``
-     - 3,840
-     - 2.84
-     - 0
-     - ``axi_err_array`` to the error counters (input to flop)
-   * - ``ldsp_inject``
-     - 333
-     - -1.92
-     - 2
-     - ``sc_slot_v_c`` to ``ij_done`` (input to output)
-   * - ``ldsp_valu``
-     - 20,315
-     - -1.97
-     - 1
-     - ``ij_par_fire`` to ``va_par_err_c`` (input to output)
-   * - ``ldsp_srf``
-     - 26,125
-     - -5.10
-     - 240
-     - ``rp_srf_req`` to ``srf_rue`` (input to output)
+     - 0.45 (21)
+     - -4.31 (18)
    * - ``ldsp_decode``
      - 4,041
      - -6.42
      - 2
-     - ``sc_redirect_r`` to ``dec_take_d`` (input to output)
+     - 1.34 (19)
+     - 11.60 (20)
+     - 0.22 (0)
+     - -6.42 (4)
+   * - ``ldsp_issue``
+     - 42,491
+     - -3.54
+     - 1,688
+     - 4.00 (34)
+     - 9.58 (33)
+     - 1.02 (21)
+     - -3.54 (19)
+   * - ``ldsp_scalar``
+     - 5,643
+     - -2.14
+     - 61
+     - 1.67 (43)
+     - 7.40 (41)
+     - 0.67 (19)
+     - -2.14 (8)
+   * - ``ldsp_srf``
+     - 26,125
+     - -5.10
+     - 240
+     - 3.53 (33)
+     - 9.53 (30)
+     - 0.54 (24)
+     - -5.10 (25)
+   * - ``ldsp_vrf``
+     - 71,318
+     - -5.99
+     - 1,640
+     - 3.22 (36)
+     - 9.33 (29)
+     - 0.16 (22)
+     - -5.99 (29)
+   * - ``ldsp_acc``
+     - 30,413
+     - -5.14
+     - 784
+     - 3.44 (30)
+     - 9.35 (27)
+     - 0.76 (16)
+     - -5.14 (20)
+   * - ``ldsp_vmac``
+     - 54,102
+     - -1.81
+     - 293
+     - -0.57 (63)
+     - 4.64 (63)
+     - 3.50 (5)
+     - -1.81 (6)
+   * - ``ldsp_valu``
+     - 20,315
+     - -1.97
+     - 1
+     - 3.58 (35)
+     - 9.92 (34)
+     - 3.49 (5)
+     - -1.97 (6)
+   * - ``ldsp_lsu``
+     - 58,239
+     - -3.64
+     - 727
+     - -0.71 (42)
+     - 5.18 (57)
+     - -2.12 (41)
+     - -3.64 (37)
+   * - ``ldsp_stbuf``
+     - 34,619
+     - -4.39
+     - 683
+     - 2.55 (37)
+     - 5.60 (50)
+     - -1.86 (38)
+     - -4.39 (20)
+   * - ``ldsp_dtcm``
+     - 36,529
+     - -5.15
+     - 128
+     - -2.06 (69)
+     - 3.19 (68)
+     - -1.55 (36)
+     - -5.15 (26)
    * - ``ldsp_commit``
      - 14,366
      - -6.76
      - 1,773
-     - control registers to ``cm_rev_more`` (flop to output)
-   * - ``ldsp_scalar``
-     - 5,643
-     - -6.87
-     - 93
-     - ``iss_sop_r`` to ``sc_loop_set_r`` (input to output)
+     - 2.26 (42)
+     - 5.91 (51)
+     - -6.76 (54)
+     - -5.77 (29)
+   * - ``ldsp_errctl``
+     - 3,840
+     - 2.84
+     - 0
+     - 2.84 (32)
+     - 8.93 (33)
+     - 4.38 (0)
+     - no path
+   * - ``ldsp_repair``
+     - 320
+     - 3.84
+     - 0
+     - 7.48 (13)
+     - 12.94 (11)
+     - 3.84 (3)
+     - no path
+   * - ``ldsp_scrub``
+     - 719
+     - 2.65
+     - 0
+     - 5.73 (17)
+     - 10.73 (18)
+     - 2.65 (12)
+     - no path
+   * - ``ldsp_inject``
+     - 333
+     - -1.92
+     - 2
+     - 8.24 (7)
+     - 12.39 (13)
+     - 2.23 (12)
+     - -1.92 (6)
+   * - ``ldsp_apb``
+     - 1,176
+     - -2.89
+     - 7
+     - 6.76 (12)
+     - 13.68 (7)
+     - 3.78 (4)
+     - -2.89 (6)
+   * - ``ldsp_axi``
+     - 5,704
+     - 2.66
+     - 0
+     - 8.85 (0)
+     - 10.51 (19)
+     - 2.66 (8)
+     - no path
+   * - ``ldsp_sync``
+     - 2
+     - 4.40
+     - 0
+     - 9.62 (0)
+     - 14.89 (0)
+     - 4.40 (0)
+     - no path
+
+Every flop-to-flop path meets the period in every unit, the closest being
+the data TCM arbiter with 3.19 ns of slack. The error control, repair
+sequencer, scrubber, AXI slave and synchronizer meet every budget. The paths
+that fail fall into three groups.
+
+Logic too deep for a path that has to stay inside the unit:
+
+- ``ldsp_lsu``: ``iss_sop_r`` to ``ls_core_req_r`` (-3.64 ns, 37 cells),
+  the load-store share of the late path. The path runs through a chain of
+  ``nand3`` carry stages in the address adder, and the end word of the
+  access and the compare over the store buffer can only start from its sum,
+  so the three run in series and take 6.3 ns of a 3 ns share. Timed alone,
+  the overlap check (``check_word_i`` to ``overlap_o`` of ``ldsp_stbuf``)
+  takes 20 cells and misses by 4.39 ns. The same operands reach the E1
+  pointer register through the adder with -0.71 ns.
+- ``ldsp_dtcm``: the decision for the next cycle is made behind the grants
+  of this cycle. The E1 request (``ls_core_req_e1``) passes through the
+  repair, rewrite, injection and late DMA grants and then through the whole
+  priority order, so it reaches the DMA promotion flop ``dma_lost_q``
+  through 69 cells (-2.06 ns) and ``dt_core_win_r`` 0.88 ns after its late
+  budget. The bank set of R reaches ``dt_core_win_r`` with 0.13 ns to
+  spare, but ``dma_lost_q`` 1.06 ns after the 3.8 ns share of the data TCM.
+- ``ldsp_commit``: the control registers to ``cm_rev_more`` (-6.76 ns,
+  54 cells). The count of unreported control-word errors goes to the error
+  counters and is formed in the same cycle from the SECDED decode of every
+  control word.
+- ``ldsp_vmac``: the tag of C to the read-out data register (-0.57 ns,
+  63 cells). ``ldsp_lsu``, ``ldsp_dtcm`` and ``ldsp_fetch`` send a decoded
+  value from registers too late for an ordinary output: the store-buffer
+  entry error (``ls_sb_err_syn``, -2.12 ns), the read-modify-write events
+  (``dt_rmw_ue``, -1.55 ns) and the two-line request (``last_line_q`` to
+  ``fe_redirect_f1``, -0.53 ns).
+
+A decision formed from this cycle's inputs and sent to another unit. Such a
+path enters and leaves through ordinary ports, so it can never meet the
+budgets, and in the core it breaks the rule that control leaves a flop:
+
+- ``ldsp_ptcm``: ``fe_replay_f1`` to the fetch grant ``pt_gnt_f1``
+  (-4.31 ns, 18 cells). The sequential and two-line grants are decided from
+  the request of this cycle and return to fetch.
+- ``ldsp_dtcm``: the E1 request to the grants of the late arrivals
+  (``dt_scr_gnt`` -5.15 ns, ``dt_dma_gnt`` -5.07 ns) and to the drain,
+  injection and repair grants.
+- ``ldsp_issue``: the register indices of decode to ``iss_issue_r``
+  (-3.54 ns, 19 cells).
+- ``ldsp_commit``: the parity error of a slot (``va_par_err_c``) to the
+  commit enable ``cm_commit_c`` (-3.16 ns), the fatal event (-4.15 ns) and
+  the other event outputs to error control.
+
+Ports whose budget does not match their use:
+
+- ``ldsp_srf``, ``ldsp_vrf`` and ``ldsp_acc``: a repair request or read
+  address to the read error flags (-5.10 ns, -5.99 ns and -5.14 ns). The
+  scalar file has a split of its own for the R read, but the vector file and
+  the accumulators are timed as ordinary ports.
+- ``ldsp_commit``: 1,665 of its 1,773 failing endpoints, among them
+  ``iss_pc_c`` to ``cm_trc_next_pc`` (-5.77 ns), are outputs of the commit
+  trace, which only the testbench reads and ``make synth`` removes.
+- ``ldsp_valu``, ``ldsp_vmac``, ``ldsp_scalar`` and ``ldsp_inject``: the
+  parity injection to the parity error outputs (-1.97 ns, -1.81 ns and
+  -2.14 ns) and the slot valid of
+  C to ``ij_done`` (-1.92 ns), a few gates between ordinary ports.
+
+These figures have no wires, and the whole core has not been placed again
+after the redesign, so the paths between units have no new figure.
+
+D take on the full flag
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Decode now sends the front end its registered buffer full flag
+(``dec_full_d``) in place of the take, and the aligner and fetch form their
+own take from it (``doc/microarchitecture.rst``, D to R buffer). We ran
+``make unit-timing`` for both modules on the revision before this change and
+on this one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 10 10 14 14 14 14
+
+   * - Module
+     - Cells
+     - Worst (ns)
+     - Failing
+     - Input to flop
+     - Flop to flop
+     - Flop to output
+     - Input to output
+   * - ``ldsp_decode`` before
+     - 4,041
+     - -6.42
+     - 2
+     - 1.34 (19)
+     - 11.60 (20)
+     - 0.22 (0)
+     - -6.42 (4)
+   * - ``ldsp_decode`` after
+     - 4,066
+     - -2.20
+     - 1
+     - 1.41 (18)
+     - 11.61 (19)
+     - 0.22 (0)
+     - -2.20 (7)
+   * - ``ldsp_fetch`` before
+     - 14,814
+     - -1.66
+     - 30
+     - 2.53 (18)
+     - 8.46 (29)
+     - -0.53 (26)
+     - -1.66 (4)
+   * - ``ldsp_fetch`` after
+     - 14,353
+     - -1.58
+     - 20
+     - 2.28 (14)
+     - 8.59 (30)
+     - -0.36 (27)
+     - -1.58 (6)
+
+In decode ``sc_redirect_r`` now ends at five flops: the valid bits of the R
+register and of the buffer, the full flag and the parity bits of R and of
+the buffer. The latest is the R parity with 1.41 ns of slack. The one path
+left in decode is the parity injection, ``ij_index`` to ``dec_par_r``
+(-2.20 ns), which was failing before as well, behind the take.
+
+In fetch the redirect also enables the kept corrected word now, which adds
+about 160 loads to it. Its worst path to a flop (a fetch loop count flag)
+has 2.28 ns of slack, against 2.68 ns before. Its share of the path to the
+program TCM address (``sc_redirect_r`` to ``fe_line_f1`` and ``fe_row_f1``,
+1.0 ns) misses by 0.22 ns, against 0.18 ns before, and must be checked again
+after placement. The worst failing paths of fetch are the ones it had
+before, ``cm_fetch_en`` and ``last_line_q`` to ``fe_redirect_f1``.
+
+APB slave
+~~~~~~~~~
+
+``ldsp_apb`` used to decode its register writes from ``psel``, ``penable``,
+``pwrite`` and ``paddr`` in the access phase. These are core ports that
+arrive at 6.25 ns, so the write enables to the scrubber and injection units
+could not leave by 5.0 ns. The slave now decodes every write target into a
+flop of its own in the setup phase, or in the access phase that waits for
+``pready`` after reset, and that flop is the enable in the access phase that
+follows. The registers are written at the same edge with the same data as
+before. ``make unit-timing UNIT=ldsp_apb`` before and after the change gives:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24
+
+   * - Line
+     - Decode in the access phase
+     - Decode flops
+   * - Worst setup slack, failing endpoints
+     - -2.89 ns, 7
+     - 4.39 ns, 0
+   * - Input to flop
+     - 6.76 ns (12)
+     - 6.67 ns (13)
+   * - Flop to flop
+     - 13.68 ns (7)
+     - 13.84 ns (7)
+   * - Flop to output
+     - 3.78 ns (4)
+     - 4.39 ns (0)
+   * - Input to output
+     - -2.89 ns (6), ``paddr`` to ``apb_inj_array_we``
+     - no path
+   * - Reset (recovery)
+     - 8.52 ns (2)
+     - 8.45 ns (2)
+   * - ``reset-output``
+     - -2.64 ns (6), to ``apb_inj_arm_we``
+     - -2.36 ns (3), to ``apb_boot``
+   * - Cells, area after buffering
+     - 1,176, 15,849 um2
+     - 1,302, 17,353 um2
+
+The ``reset-output`` figures of the first column come from the same script
+run on the tree before the change (``syn/unit_timing.sh TREE ldsp_apb OUT``).
+Every group meets its budget, but ``reset-output`` does not, because an
+output cleared by a fall of ``rst_n`` at 6.25 ns cannot leave by 5.0 ns. The
+receiving units have not been timed against the later arrival (see
+``doc/known_issues.rst``).
 
 Layout unit by unit
 -------------------
@@ -473,7 +580,7 @@ cells.
    * - Final report
      - ``syn/ldsp_signoff.tcl`` writes ``6_signoff.rpt`` with the unrouted
        net count, setup and hold of each corner on the extracted design, and
-       the reset assertion at the macro inputs (``no macro`` in a unit
+       the reset assertion at the macro inputs (``no path`` in a unit
        without macros)
 
 The floorplan step normally runs a setup repair before placement. On an
@@ -531,22 +638,54 @@ straight into flops. The recovery and removal figures are from a separate
 timing run on the final design with the extracted parasitics, because the
 flow's reports do not list them apart.
 
-``ldsp_apb`` was started first and stopped in global routing. Its register
-write enables (``apb_scr_ctrl_we`` and the others) are decoded from
-``paddr`` in the same cycle, so an input-to-output path of a core port
-(6.25 ns) and an ordinary output (5.0 ns) can never meet its budget. The
-setup repair of global routing was still at work on these paths after
-18 minutes when the run was stopped.
+``ldsp_apb`` was first run while its write enables were decoded from
+``paddr`` in the access phase, an input-to-output path that can never meet
+its budget. That run was stopped in global routing, where the setup repair
+was still at work on these paths after 18 minutes. With the write decode in
+flops the unit was run to the end with two threads in 49 minutes, most of
+it global and detailed routing::
+
+    make pnr UNIT=ldsp_apb JOBS=2
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - ``ldsp_apb`` after routing and extraction
+     - Slow corner
+     - Fast corner
+   * - Worst setup slack (recovery included)
+     - 3.497 ns
+     - 4.201 ns
+   * - Worst hold slack (removal included)
+     - 0.375 ns
+     - 0.030 ns
+   * - Unrouted nets, of 3,359 signal nets
+     - 0
+     -
+   * - Router DRC violations
+     - 0
+     -
+   * - Standard cells and area
+     - 2,462, 28,477 um2
+     -
+
+The worst setup path ends at the ``apb_boot`` output and the worst hold path
+at a PRDATA flop. Most of the 1,285 timing repair buffers are the port
+buffers that placement puts on the 919 inputs and 75 outputs, many of them
+the status words of the read mux. The hold repair after clock tree synthesis
+added 118. The sign-off lines of the reset assertion at the macros read
+``no path``, because the unit has no macros.
 
 Runs of the small units
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-On this revision we ran the small units without macros, one after the other
-with two threads on the shared machine (``make pnr UNIT=<unit> JOBS=2``).
-The figures are from ``make pnr-report`` after routing and extraction, with
-slacks in ns. Every unit in the table has every net routed and no router
-DRC violation, and every unit but ``ldsp_inject`` has no negative setup or
-hold slack at either corner.
+On revision 90a10de we ran the small units without macros, one after the
+other with two threads on the shared machine
+(``make pnr UNIT=<unit> JOBS=2``). The figures are from ``make pnr-report``
+after routing and extraction, with slacks in ns. Every unit in the table
+has every net routed and no router DRC violation, and every unit but
+``ldsp_inject`` has no negative setup or hold slack at either corner.
 
 .. list-table::
    :header-rows: 1
@@ -606,9 +745,9 @@ and most inputs go straight into flops: 159 of the 481 cells of
 ``ldsp_repair`` and 562 of the 1,284 of ``ldsp_scrub``, close to the 50 %
 limit of ``syn/ldsp_repair.tcl``. The worst hold slack at the fast corner
 of these two is below the 0.05 ns repair margin, because the repair works
-on estimated wires before detailed routing. ``ldsp_sync`` is laid
-out with its default width of one bit, two flops, while the core holds it
-ten bits wide.
+on estimated wires before detailed routing. ``ldsp_sync`` is laid out with
+its default width of one bit, two flops, while the core holds it ten bits
+wide.
 
 ``ldsp_inject`` took 18 minutes and fails setup at two outputs,
 ``ij_par_fire`` and ``ij_done``, which are formed from the slot valid
@@ -621,17 +760,18 @@ hold repair added 469 buffers to the 799 cells.
 repair after clock tree synthesis added 1,022 buffers for 1,223 failing
 endpoints, and the unit came to 6,285 cells (90,843 um2) with 3.13 ns of
 setup and 0.07 ns of hold slack in the flow's metrics after global routing
-(``5_1_grt.json``), which had no overflow. The detailed
-router left 3,762 violations after its first pass, mostly Metal2 spacing
-and shorts, 1,618 after its second and 1,463 after its third, at 5 to 7
-minutes a pass. The utilization of the core was 38 % at the floorplan, 44 %
-after placement and 56 % after the hold repair, the densest of the runs so
-far.
+(``5_1_grt.json``), which had no overflow. The detailed router left 3,762
+violations after its first pass, mostly Metal2 spacing and shorts, 1,618
+after its second and 1,463 after its third, at 5 to 7 minutes a pass. The
+utilization of the core was 38 % at the floorplan, 44 % after placement and
+56 % after the hold repair, the densest of the runs so far.
 
 The first ``ldsp_sync`` run routed cleanly and then stopped in the final
 report, where the reset lines of ``syn/ldsp_signoff.tcl`` searched for paths
 to the macro inputs of a unit without macros (``STA-0511``). Those lines now
-read ``no macro`` in such a unit, and the report of that run was made again.
+read ``no path`` in such a unit. The final reports of the four finished runs
+were made again with the sign-off of this revision
+(``make pnr UNIT=<unit> PNR_TARGET=do-6_report``), with the same figures.
 
 The power grid of a TCM run and of the whole core is ``syn/ldsp_pdn.tcl``.
 The first whole-core run reported 135 missing Metal1-to-TopMetal1 vias. A new
@@ -942,8 +1082,8 @@ and ran through the head's SECDED decode, the data TCM arbiter and
 ``ls_hold_e1`` (22.5 ns), then the hold fan-out, ``iss_issue_r`` and the D
 take (34.2 ns) to the ripple decrement of the aligner's loop count
 (41.8 ns). Round 2 was synthesized but not placed. The control paths of
-that chain are now being moved onto flops, and the figures of the units as
-they stand on this revision are those of the unit timing above.
+that chain have since been moved onto flops, and the figures of the units
+on this revision are those of the unit timing above.
 
 Voted registers on the netlist
 ------------------------------
@@ -995,22 +1135,26 @@ CI, while the generic-netlist check of ``dv/unit/tmr`` stays in CI.
 Not done yet
 ------------
 
-- Of the twenty unit runs of ``make pnr``, five have been run to the end.
-  ``ldsp_axi``, ``ldsp_sync``, ``ldsp_repair`` and ``ldsp_scrub`` meet every
-  figure, and ``ldsp_inject`` is routed cleanly but misses setup by 2.16 ns
-  at the slow corner. ``ldsp_errctl`` was stopped in detailed routing with
-  1,463 router violations left. The runs of ``ldsp_fetch``, ``ldsp_ptcm``,
-  ``ldsp_decode``, ``ldsp_issue``, ``ldsp_scalar``, ``ldsp_srf``,
-  ``ldsp_vrf``, ``ldsp_acc``, ``ldsp_vmac``, ``ldsp_valu``, ``ldsp_lsu``,
-  ``ldsp_dtcm``, ``ldsp_commit`` and ``ldsp_apb`` have not been made on this
-  revision. The TCM runs have been taken to the power grid only
+- Of the twenty unit runs of ``make pnr``, six have been run to the end.
+  ``ldsp_axi``, ``ldsp_apb``, ``ldsp_sync``, ``ldsp_repair`` and
+  ``ldsp_scrub`` meet every figure, and ``ldsp_inject`` is routed cleanly but
+  misses setup by 2.16 ns at the slow corner. ``ldsp_errctl`` was stopped in
+  detailed routing with 1,463 router violations left. The runs of
+  ``ldsp_fetch``, ``ldsp_ptcm``, ``ldsp_decode``, ``ldsp_issue``,
+  ``ldsp_scalar``, ``ldsp_srf``, ``ldsp_vrf``, ``ldsp_acc``, ``ldsp_vmac``,
+  ``ldsp_valu``, ``ldsp_lsu``, ``ldsp_dtcm`` and ``ldsp_commit`` have not
+  been made. The TCM runs have been taken to the power grid only
   (``ldsp_ptcm``), and their floorplans are not proven by a routed run. The
   reset synchronizer ``ldsp_reset_sync`` has no run of its own.
-- ``ldsp_apb`` cannot meet the unit budgets until its write enables leave
-  from flops.
+- The runs of ``ldsp_sync``, ``ldsp_repair``, ``ldsp_scrub``,
+  ``ldsp_inject`` and ``ldsp_errctl`` were made on revision 90a10de, before
+  the APB and D take changes and the new loop setup budget, and have not
+  been repeated since.
 - The whole core has not been placed again since round 1, so the paths
   between units have no figures on this revision.
-- In ``make unit-timing``, ``ldsp_sync``, ``ldsp_repair``, ``ldsp_scrub``
-  and ``ldsp_errctl`` meet the unit budgets. Every other unit of
-  ``make pnr`` that has been timed fails on a path that crosses it in one
-  cycle, so its layout run cannot close.
+- Fourteen of the twenty units still fail ``make unit-timing``, by up to
+  6.76 ns, although every flop-to-flop path meets the period. ``ldsp_apb``
+  now meets every group. The late load-store path is 3.64 ns over its
+  share in the load-store unit and 1.06 ns over it in the data TCM, and the
+  decisions that leave a unit in the cycle of their inputs need RTL
+  changes, not budgets.

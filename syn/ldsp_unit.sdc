@@ -49,8 +49,10 @@ if {[llength [get_ports -quiet psel]]} {
 
 # CORE PORTS
 # A unit port that is also a port of the core keeps the budget of the core SDC.
+# The scrubber and injection units take the APB write data (apb_wdata) straight
+# from pwdata.
 ldsp_ports [get_ports -quiet {s_axi_* port_rst_n psel penable pwrite paddr pwdata prdata pready \
-  pslverr}] 6.25 0.5 6.25 0.5
+  pslverr apb_wdata}] 6.25 0.5 6.25 0.5
 
 # LATE PATHS BETWEEN UNITS
 # An output on such a path must leave by the given time and its input arrives
@@ -73,8 +75,9 @@ ldsp_path_ports {iss_sop_r} 7.5
 # gets 2.0 ns for the compare and the taken select, fetch 1.0 ns for the
 # target against sequential line select, and the program TCM 3.3 ns for its
 # bank select and the macro address fan-out, because its redirect grant is a
-# flop and the macro address setup is negative.
-ldsp_path_ports {sc_redirect_r sc_taken_r sc_target_r sc_target_row_r} 10.0
+# flop and the macro address setup is negative. A loop setup redirects fetch
+# like a taken branch, so its flag and count take the same budget.
+ldsp_path_ports {sc_redirect_r sc_loop_set_r sc_loop_cnt_r sc_taken_r sc_target_r sc_target_row_r} 10.0
 ldsp_path_ports {fe_line_f1 fe_row_f1} 11.5
 
 # The load-store address, bank set and overlap formed in R from the same
@@ -83,6 +86,12 @@ ldsp_path_ports {fe_line_f1 fe_row_f1} 11.5
 # over the store buffer, which run in parallel. The data TCM gets 3.8 ns for
 # the bank priority and the whole-access grant.
 ldsp_path_ports {ls_core_*_r} 11.0
+
+# The core grant itself is registered in the hold copies of the load-store
+# unit, so the decision goes back there in the same cycle. The data TCM gets
+# 2.0 ns from the bank set to the decision, and the load-store unit 1.3 ns for
+# the hold select and the fan-out to its six voted copies.
+ldsp_path_ports {dt_core_win_r} 13.5
 
 # Read data of the TCM macros goes to fetch and to the load-store unit in the
 # cycle of the read, which only capture it or run the SECDED detection on it.

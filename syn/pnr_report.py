@@ -40,7 +40,7 @@ def signoff(path):
             if not match:
                 raise Missing(f"no {corner} {check} in {path.name}")
             figures[(corner, check)] = float(match.group(1))
-            match = re.search(rf"^{corner} reset {check} (worst (\S+)|no macro$)", text, re.M)
+            match = re.search(rf"^{corner} reset {check} (worst (\S+)|no path$)", text, re.M)
             if not match:
                 raise Missing(f"no {corner} reset {check} in {path.name}")
             if match.group(2) is not None:
@@ -88,7 +88,7 @@ def main():
         failing += not met
         row = [unit, str(figures["unrouted"]), str(figures["drc"])]
         row += [f"{figures[slack]:.3f}" for slack in slacks]
-        row += [f"{min(reset):.3f}" if reset else "no macro"]
+        row += [f"{min(reset):.3f}" if reset else "no path"]
         row += [str(figures["cells"]), f"{figures['area']:.0f}", "met" if met else "not met"]
         print(" | ".join(row))
     if missing:
