@@ -246,7 +246,10 @@ from the setup phase until the access phase ends, because the slave decodes a
 write in its setup phase.
 
 Out of reset every transfer completes in its access phase without wait
-states. A read returns the register as it stood in the setup phase. A read of
+states. A register write or clear takes effect at the edge that ends its
+access phase, and a read returns the register as it stood in the setup phase,
+so a read right after a write returns the written or cleared value. A CTRL
+write is a request that the core acts on some cycles later. A read of
 an offset not listed below returns PSLVERR with PRDATA 0. A write to such an
 offset or to a read-only register returns PSLVERR and has no effect.
 Write-only registers read as 0

@@ -118,20 +118,6 @@ Failing tests
 
 Tests that fail are listed here and in ``dv/tests/known_fail.list``.
 
-- ``apbseq_clear_read``: a clear written over APB acts one edge after the end
-  of the write's access phase, while a read returns the register as it stood
-  in its setup phase. A read in the transfer right after the write therefore
-  still sees the old state. This holds for every ERRCNT, CYCLES, BUNDLES,
-  MACBUSY, STALLS and REPLAYS write and for each ELOG_CLR bit, and
-  ``err_irq_o`` falls one edge late as well. SCRUB_PASS, the SCRUB_CTRL flag
-  clear and the RW registers take their writes at the end of the access
-  phase. For example, with the core halted after a run, ERRCNT[PTCM] holds 1
-  and a write of 0x044 is followed directly by a read of 0x044, which
-  returns 1 instead of 0. The read one transfer later returns 0. CYCLES
-  cleared while a program runs reads 0x18 in the next transfer and 2 in the
-  one after, and after ELOG_CLR bit 2 a STATUS read in the next cycle returns
-  0x5 instead of 0x1.
-
 
 Weaknesses found
 ----------------

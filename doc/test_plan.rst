@@ -686,8 +686,7 @@ cycle after the previous access phase, unless a test asks for idle cycles
 checked in every cycle: 0 while ``rst_n`` is low and until the third edge after
 its release, and 1 otherwise. Until the core leaves reset ``halted_o`` must be 1
 and ``err_irq_o`` and ``fatal_o`` 0. Expected values come from the register
-table of the interface specification and from the model. On the current RTL
-every test below passes except ``apbseq_clear_read`` (see the known issues).
+table of the interface specification and from the model.
 
 .. list-table::
    :header-rows: 1

@@ -89,9 +89,8 @@ module ldsp_apb_sva (
 
   a_clear_pulses :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (apb_elog_clr != 3'd0 || apb_cnt_clr != 16'd0) |-> $past(
-      access && pready && pwrite
-  ) ##1 (apb_elog_clr == 3'd0 && apb_cnt_clr == 16'd0));
+    (apb_elog_clr != 3'd0 || apb_cnt_clr != 16'd0) |-> write_end ##1
+      (apb_elog_clr == 3'd0 && apb_cnt_clr == 16'd0));
 
   a_one_counter_cleared :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(apb_cnt_clr));
@@ -137,14 +136,12 @@ module ldsp_apb_sva (
   ));
 
   a_elog_clear_write :
-  assert property (@(posedge clk) disable iff (!rst_n) write_end && paddr == LDSP_APB_ELOG_CLR |=>
-      apb_elog_clr == $past(
-      pwdata[2:0]
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) write_end && paddr == LDSP_APB_ELOG_CLR |->
+      apb_elog_clr == pwdata[2:0]);
 
   a_counter_clear_write :
-  assert property (@(posedge clk) disable iff (!rst_n) write_end |=> apb_cnt_clr == clear_of(
-      $past(paddr)
+  assert property (@(posedge clk) disable iff (!rst_n) write_end |-> apb_cnt_clr == clear_of(
+      paddr
   ));
 
   a_boot_write :
@@ -186,5 +183,5 @@ bind ldsp_apb ldsp_apb_sva u_apb_sva (
       apb_inj_mask1_we,
       apb_inj_arm_we
     }),
-    .own_we({ctrl_we_q, boot_we_q, elog_clr_we_q, cnt_clr_we_q != 16'd0})
+    .own_we({ctrl_we_q, boot_we_q, elog_clr_q != 3'd0, cnt_clr_we_q != 16'd0})
 );

@@ -41,8 +41,8 @@ module ldsp_apb (
     output reg             apb_run_req,
     output reg             apb_halt_req,
     output     [     14:0] apb_boot,
-    output reg [      2:0] apb_elog_clr,
-    output reg [     15:0] apb_cnt_clr,
+    output     [      2:0] apb_elog_clr,
+    output     [     15:0] apb_cnt_clr,
     // REGISTER WRITES, flops that are high in the access phase of the write
     output reg             apb_scr_ctrl_we,
     output reg             apb_scr_pass_we,
@@ -192,14 +192,14 @@ module ldsp_apb (
   // PREADY is low.
   reg ctrl_we_q;
   reg boot_we_q;
-  reg elog_clr_we_q;
+  reg [2:0] elog_clr_q;
   reg [15:0] cnt_clr_we_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctrl_we_q        <= 1'b0;
       boot_we_q        <= 1'b0;
-      elog_clr_we_q    <= 1'b0;
+      elog_clr_q       <= 3'd0;
       cnt_clr_we_q     <= 16'd0;
       apb_scr_ctrl_we  <= 1'b0;
       apb_scr_pass_we  <= 1'b0;
@@ -211,7 +211,7 @@ module ldsp_apb (
     end else begin
       ctrl_we_q <= write_decode && paddr == LDSP_APB_CTRL;
       boot_we_q <= write_decode && paddr == LDSP_APB_BOOT;
-      elog_clr_we_q <= write_decode && paddr == LDSP_APB_ELOG_CLR;
+      elog_clr_q <= (write_decode && paddr == LDSP_APB_ELOG_CLR) ? pwdata[2:0] : 3'd0;
       cnt_clr_we_q <= 16'd0;
       if (write_decode) begin
         if (is_errcnt) cnt_clr_we_q[errcnt_index] <= 1'b1;
@@ -243,18 +243,20 @@ module ldsp_apb (
   wire unused_apb = &{1'b0, pwdata[31:15]};  // wider fields are written in their own units
   // verilator lint_on UNUSEDSIGNAL
 
-  // CONTROL PULSES
+  // LOG AND COUNTER CLEARS
+  // These act at the edge that ends the access phase, so a read in the next
+  // transfer already sees the cleared register.
+  assign apb_elog_clr = elog_clr_q;
+  assign apb_cnt_clr  = cnt_clr_we_q;
+
+  // RUN AND HALT PULSES
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       apb_run_req  <= 1'b0;
       apb_halt_req <= 1'b0;
-      apb_elog_clr <= 3'd0;
-      apb_cnt_clr  <= 16'd0;
     end else begin
       apb_run_req  <= ctrl_we_q && pwdata[0];
       apb_halt_req <= ctrl_we_q && pwdata[1];
-      apb_elog_clr <= elog_clr_we_q ? pwdata[2:0] : 3'd0;
-      apb_cnt_clr  <= cnt_clr_we_q;
     end
   end
 

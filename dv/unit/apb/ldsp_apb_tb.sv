@@ -213,6 +213,10 @@ module ldsp_apb_tb;
            ));
     if (!write && prdata !== expected)
       fail($sformatf("read %h: PRDATA %h, expected %h", addr, prdata, expected));
+    if (apb_elog_clr !== ((write && addr == 12'h02c) ? data[2:0] : 3'd0))
+      fail($sformatf("ELOG_CLR pulses %b", apb_elog_clr));
+    if (apb_cnt_clr !== ((write && clear_bit(addr) >= 0) ? 16'd1 << clear_bit(addr) : 16'd0))
+      fail($sformatf("counter clear pulses %h in the write of %h", apb_cnt_clr, addr));
     if (write && ok && addr == 12'h00c) boot_ref = {data[14:2], 2'b00};
     @(negedge clk);
     if (idle_after) begin
@@ -224,10 +228,8 @@ module ldsp_apb_tb;
       fail($sformatf("run pulse %b", apb_run_req));
     if (apb_halt_req !== (write && addr == 12'h004 && data[1]))
       fail($sformatf("halt pulse %b", apb_halt_req));
-    if (apb_elog_clr !== ((write && addr == 12'h02c) ? data[2:0] : 3'd0))
-      fail($sformatf("ELOG_CLR pulses %b", apb_elog_clr));
-    if (apb_cnt_clr !== ((write && clear_bit(addr) >= 0) ? 16'd1 << clear_bit(addr) : 16'd0))
-      fail($sformatf("counter clear pulses %h after write %h", apb_cnt_clr, addr));
+    if (apb_elog_clr !== 3'd0 || apb_cnt_clr !== 16'd0)
+      fail($sformatf("clear pulses %b %h after write %h", apb_elog_clr, apb_cnt_clr, addr));
     if (apb_boot !== boot_ref) fail($sformatf("boot output %h, expected %h", apb_boot, boot_ref));
   endtask
 
