@@ -58,7 +58,7 @@ Targets not met or not measured
   the APB and D take changes. The other thirteen runs have not been made.
 - When ``rst_n`` falls in the access phase of an APB write, the port reset
   clears the write enables, the control pulses and BOOT of ``ldsp_apb`` at
-  once, and they leave the unit at up to 7.06 ns, 2.36 ns after the ordinary
+  once, and they leave the unit at up to 7.03 ns, 2.33 ns after the ordinary
   output budget (the ``reset-output`` line of
   ``make unit-timing UNIT=ldsp_apb``). The units that take them are reset two
   edges later, so they must see the fall before the next edge. They have not

@@ -508,10 +508,10 @@ before. ``make unit-timing UNIT=ldsp_apb`` before and after the change gives:
      - 4.39 ns, 0
    * - Input to flop
      - 6.76 ns (12)
-     - 6.67 ns (13)
+     - 6.95 ns (11)
    * - Flop to flop
      - 13.68 ns (7)
-     - 13.84 ns (7)
+     - 13.90 ns (7)
    * - Flop to output
      - 3.78 ns (4)
      - 4.39 ns (0)
@@ -520,13 +520,13 @@ before. ``make unit-timing UNIT=ldsp_apb`` before and after the change gives:
      - no path
    * - Reset (recovery)
      - 8.52 ns (2)
-     - 8.45 ns (2)
+     - 8.49 ns (2)
    * - ``reset-output``
      - -2.64 ns (6), to ``apb_inj_arm_we``
-     - -2.36 ns (3), to ``apb_boot``
+     - -2.33 ns (3), to ``apb_boot``
    * - Cells, area after buffering
      - 1,176, 15,849 um2
-     - 1,302, 17,353 um2
+     - 1,258, 16,319 um2
 
 The ``reset-output`` figures of the first column come from the same script
 run on the tree before the change (``syn/unit_timing.sh TREE ldsp_apb OUT``).
@@ -675,7 +675,9 @@ at a PRDATA flop. Most of the 1,285 timing repair buffers are the port
 buffers that placement puts on the 919 inputs and 75 outputs, many of them
 the status words of the read mux. The hold repair after clock tree synthesis
 added 118. The sign-off lines of the reset assertion at the macros read
-``no path``, because the unit has no macros.
+``no path``, because the unit has no macros. This run was made before the
+log and counter clears moved from a second flop onto their decode flops, and
+it has not been repeated since.
 
 Runs of the small units
 ~~~~~~~~~~~~~~~~~~~~~~~
