@@ -35,9 +35,12 @@ Targets not met or not measured
   on the parity injection ``ij_index`` to ``dec_par_r`` (-2.20 ns). Fetch
   misses on ``cm_fetch_en`` to ``fe_redirect_f1`` (-1.58 ns) and its 1.0 ns
   share of the taken decision, ``sc_redirect_r`` to ``fe_line_f1``
-  (-0.22 ns). These figures have no wires. The whole core was last placed
-  before the redesign, at -26.68 ns worst setup slack after global
-  placement (``make pnr-place-timing``), and has not been placed since.
+  (-0.22 ns). These figures have no wires. The whole core, placed on
+  revision 90a10de (before the D take and APB changes), shows -20.16 ns of
+  worst setup slack and 20,440 failing endpoints after global placement
+  (``make pnr-place-timing``), on the late load-store path from the register
+  indices of decode through the scalar file read, which alone ends 7 ns
+  past its split.
 - The reset assertion through the clear pins to the SRAM macro inputs has
   been timed only on one data TCM bank (``make unit-timing UNIT=ldsp_dbank``),
   with 7.76 ns of setup slack and -0.12 ns of hold slack before any hold

@@ -413,8 +413,8 @@ Ports whose budget does not match their use:
   -2.14 ns) and the slot valid of
   C to ``ij_done`` (-1.92 ns), a few gates between ordinary ports.
 
-These figures have no wires, and the whole core has not been placed again
-after the redesign, so the paths between units have no new figure.
+These figures have no wires. The paths between units are timed on the whole
+core under "Timing of the whole core" below.
 
 D take on the full flag
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -998,29 +998,50 @@ routing tiles overflowed (weighted congestion 1.12 on Metal2 to Metal5).
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 25 25
+   :widths: 40 20 20 20
 
    * - Figure (slow corner, placement parasitics)
      - First run
      - Round 1
+     - Control redesign
    * - Worst setup slack
      - -38.29 ns
      - -26.68 ns
+     - -20.16 ns
    * - Total negative slack
      - -251,079 ns
      - -293,991 ns
+     - -168,218 ns
    * - Failing endpoints (clk group)
      - 21,603
      - 22,478
+     - 20,440
    * - Worst reset recovery slack
      - -0.42 ns
      - -1.27 ns
+     - 4.44 ns
    * - Worst hold slack, fast corner, before clock tree
      - -0.35 ns
      - -0.21 ns
+     - -0.24 ns
    * - Cells after repair, macros included
      - 314,027
      - 383,849
+     - 391,555
+
+The control redesign was placed on revision 90a10de, before the D take and
+APB changes, with ``make synth`` (36 minutes), placement to
+``3_4_place_resized`` with three threads (76 minutes, 17 % of the global
+routing tiles overflowed) and ``make pnr-place-timing`` (6 minutes). Its
+worst path starts at a register index flop of decode and ends at a grant
+flop of the data TCM, which is the late load-store path of the port budgets.
+The index reaches the scalar file at 3.9 ns through a chain of fan-out
+buffers and leaves its read mux at 13.8 ns, against the 5.5 ns of its
+budget. The R bypass of issue takes it to 15.7 ns, the address generator to
+19.3 ns, the store-buffer overlap and the request of the load-store unit to
+28.6 ns, and the data TCM decision to 35.3 ns. The scalar file read alone
+is therefore 7 ns past the whole split, before any of the logic depth that
+the unit runs show.
 
 The worst path
 ~~~~~~~~~~~~~~
@@ -1152,8 +1173,9 @@ Not done yet
   ``ldsp_inject`` and ``ldsp_errctl`` were made on revision 90a10de, before
   the APB and D take changes and the new loop setup budget, and have not
   been repeated since.
-- The whole core has not been placed again since round 1, so the paths
-  between units have no figures on this revision.
+- The whole core was placed on revision 90a10de, before the D take and APB
+  changes, and misses by 20.16 ns after global placement. The later
+  revisions have not been placed.
 - Fourteen of the twenty units still fail ``make unit-timing``, by up to
   6.76 ns, although every flop-to-flop path meets the period. ``ldsp_apb``
   now meets every group. The late load-store path is 3.64 ns over its
