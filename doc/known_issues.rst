@@ -92,12 +92,12 @@ Targets not met or not measured
   repairs, injections and correctable reads. An unbounded proof with replays
   had not finished after 40 minutes.
 - ``make ci`` no longer meets the half hour it aims at. On a clean clone it
-  took 2,205 s on 8 cores while two other proofs ran beside it: the
-  instrumented top-level tests took 1,598 s beside 1,437 s of mutants, and
-  the unbounded data TCM proof ran to its 1,800 s limit in that run. Without
-  replays that proof still ran past an hour in a later CI run, and it now
-  runs on a model with the banks' code words cut (198 s alone). ``make
-  formal`` gives each proof an hour, which can lengthen ``make ci``. A core
+  took 2,266 s on 8 cores: the instrumented top-level tests took 1,502 s
+  beside 1,585 s of mutants, after a 681 s build of the instrumented
+  testbench. The unbounded data TCM proof once ran past an hour in CI on a
+  loaded machine. It now runs on a model with the banks' code words cut
+  (198 s alone, 428 s in that run), and ``make formal`` gives each proof an
+  hour. A core
   token stands for one core, but a unit testbench build runs two compiler
   processes and a mutant copy of the top-level testbench four, so the
   machine is oversubscribed while they build.
