@@ -86,18 +86,25 @@ Targets not met or not measured
   the classes, and the proportional draw gave the hold copies one run.
 - The unbounded proof of the data TCM arbiter (``ldsp_dtcm_arb`` task
   ``prove`` of ``make formal``) runs without upsets, and so without replays,
-  and passed in 198 s alone and in 1,047 s at a load of about 20 on 8
-  cores. The banks kept for a replayed
+  and passed in 224 s alone, 303 s at a load of about 12 and 1,047 s at a
+  load of about 20 on 8 cores. The banks kept for a replayed
   access are proved only by the bounded task, to depth 22 with replays,
   repairs, injections and correctable reads. An unbounded proof with replays
-  had not finished after 40 minutes.
+  had not finished after 40 minutes. With upsets the DMA wait bound is
+  proved only to that depth, and a bounded cover to depth 24 with the same
+  upset rules reaches waits of 4 to 11 cycles (11 at step 14). A
+  k-induction of the unbounded task (smtbmc, depths 12 and 20) fails on
+  the DMA wait bound from unreachable states of the bank holds, so no
+  lemma set for it exists yet.
 - ``make ci`` no longer meets the half hour it aims at. On a clean clone it
   took 2,266 s on 8 cores: the instrumented top-level tests took 1,502 s
   beside 1,585 s of mutants, after a 681 s build of the instrumented
-  testbench. The unbounded data TCM proof once ran past an hour in CI on a
-  loaded machine. It now runs on a model with the banks' code words cut
-  (198 s alone, 428 s in that run), and ``make formal`` gives each proof an
-  hour. A core
+  testbench. The unbounded data TCM proof ran past its hour in CI twice on
+  a loaded machine, the second time on the model with the banks' code words
+  cut, which took 428 s in the run above. ``make ci`` therefore runs that
+  proof first, beside the testbench build and the short checks only, and
+  starts the unit tests and the other proofs when it ends. ``make formal``
+  gives each proof an hour. A core
   token stands for one core, but a unit testbench build runs two compiler
   processes and a mutant copy of the top-level testbench four, so the
   machine is oversubscribed while they build.

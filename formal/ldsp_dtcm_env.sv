@@ -220,8 +220,8 @@ module ldsp_dtcm_env (
 `endif
 
   // LONGEST WAIT
-  // The proof bounds the wait by the specification's limit, and this cover
-  // shows the longest wait the arbiter really gives.
+  // The proof bounds the wait by the specification's limit. This cover shows a
+  // beat that waits three cycles, and with upsets longer waits are reachable.
   c_longest_dma_wait :
   cover property (@(posedge clk) disable iff (!rst_n) u_dtcm.u_dtcm_arb_prop.dma_wait_q == 5'd3);
 

@@ -110,8 +110,14 @@ tb_pid=$!
   timed elab check elab make -s elab
 ) > "$BUILD/short.log" 2>&1 &
 short_pid=$!
+
+# abc pdr on the data TCM arbiter slows down many times over on a loaded
+# machine, so that proof runs first, beside the build and the short checks
+# only. The unit tests and the other proofs start when it ends, and still end
+# before the build.
+timed formal_first with_cores 1 bash dv/scripts/formal.sh first > "$BUILD/formal_first.log" 2>&1
 formal_jobs=$((JOBS > 4 ? 2 : 1))
-JOBS=$formal_jobs timed formal with_cores "$formal_jobs" bash dv/scripts/formal.sh > "$BUILD/formal.log" 2>&1 &
+JOBS=$formal_jobs timed formal_rest with_cores "$formal_jobs" bash dv/scripts/formal.sh rest > "$BUILD/formal.log" 2>&1 &
 formal_pid=$!
 timed test_unit bash dv/scripts/run_suite.sh unit
 wait $short_pid
@@ -128,12 +134,12 @@ timed coverage check coverage bash dv/scripts/coverage.sh merge
 sed -n '/^RTL lines/,/Total:/p' "$BUILD/coverage/report.txt" 2> /dev/null
 grep -E '^(MET|FAIL)|^  ([0-9]+ of [0-9]+ bins hit|waived:)' "$BUILD/coverage/report.txt" 2> /dev/null
 wait $formal_pid
-cat "$BUILD/formal.log"
+cat "$BUILD/formal_first.log" "$BUILD/formal.log"
 wait $mutants_pid
 cat "$BUILD/mutants.log"
 
 # A step that recorded nothing did not run, which fails
-for step in tb_build unit top formal mutants; do
+for step in tb_build unit top formal_first formal_rest mutants; do
   grep -q . "$BUILD/results/$step.txt" 2> /dev/null || echo "FAIL ${step}_results" | tee -a "$res"
 done
 kill "$sampler" 2> /dev/null

@@ -1,13 +1,15 @@
 #!/usr/bin/env bash
-# Run every SymbiYosys proof in formal/ and record its result, kind and depth.
+# Run the SymbiYosys proofs of formal/proofs.list and record their result, kind and depth.
+# With "first" only the first task of the list runs, and with "rest" the others.
 set -u
+part=${1:-}
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build=$(realpath -m "${BUILD:-build}")
 jobs=${JOBS:-2}
 work=$build/formal
 results=$build/results
-out=$results/formal.txt
-# abc pdr on the data TCM arbiter took 198 s alone and 1,047 s on a machine
+out=$results/formal${part:+_$part}.txt
+# abc pdr on the data TCM arbiter took 224 s alone and 1,047 s on a machine
 # loaded five times over, so a proof gets an hour.
 limit=${FORMAL_TIMEOUT:-3600}
 known_list=$root/dv/tests/known_fail.list
@@ -22,6 +24,12 @@ fi
 # One line per task: file, task and what a pass shows. A task listed here
 # whose file is missing fails.
 tasks=$(sed 's/[[:space:]]*#.*//;/^$/d' "$root/formal/proofs.list")
+case $part in
+  '') ;;
+  first) tasks=$(echo "$tasks" | head -1) ;;
+  rest) tasks=$(echo "$tasks" | tail -n +2) ;;
+  *) echo "FAIL formal_part $part" | tee -a "$out"; exit 1 ;;
+esac
 [ -n "$tasks" ] || { echo "FAIL formal_list" | tee -a "$out"; exit 1; }
 
 run_task() {  # file task claim...
