@@ -179,7 +179,7 @@ with it. Targets are the specification's.
 | RTL lines hit under `rtl/`, top-level and unit tests | at least 90 % | 100.0 % of 2,148, in the CI run of commit 0b110c8 | `make coverage` (in `make ci`) |
 | RTL branches hit under `rtl/` | at least 90 % | 97.1 % of 5,107, in the same run | `make coverage` (in `make ci`) |
 | Test-plan cover-point bins hit | every bin hit or waived with its reason | 528 of 529 hit. `cg_dtcm_arbiter.cp_core_hold` (a core E1 access on a bank held by a read-modify-write) is waived, because the bank decision a cycle ahead keeps the core off a held bank | `make coverage` (in `make ci`) |
-| Data TCM arbiter: one grant per bank, whole core and drain grants, held bank kept, no DMA beat refused more than 16 times, a replayed access on its kept banks never refused three times in a row | proved | unbounded proof without upsets and so without replays (198 s alone), bounded proof to depth 22 with replays, repairs, injections and correctable reads, both covers reached (a 3-cycle wait, a replayed access granted at its third request) | `make formal` |
+| Data TCM arbiter: one grant per bank, whole core and drain grants, held bank kept, no DMA beat refused more than 16 times, a replayed access on its kept banks never refused three times in a row | proved | unbounded proof without upsets and so without replays (224 s alone), bounded proof to depth 22 with replays, repairs, injections and correctable reads, both covers reached (a 3-cycle wait, a replayed access granted at its third request) | `make formal` |
 | Program TCM arbiter: the same for both line banks, and an overdue DMA beat served ahead of repair clients and injections | proved | unbounded proof without upsets (longest wait reached 2 cycles), bounded proof to depth 32 with replays, repairs, injections and correctable reads | `make formal` |
 | Commit atomicity | proved | unbounded proof | `make formal` |
 | Replay progress: commit or trap within 20 cycles besides E1 holds, two replays at most | proved | unbounded proof, given the pipeline's return 9 cycles after the squash | `make formal` |
