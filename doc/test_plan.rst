@@ -481,6 +481,56 @@ up to the detection.
        halfway, with one random correctable flip in the program TCM, scalar
        file, vector file, accumulators or data TCM, twice each
 
+Operands that steer the first pass
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A bundle with a correctable operand must end exactly as the model says,
+whatever the uncorrected operand would have done to its first pass. The
+``rawread_*`` tests flip one data bit that turns the first pass somewhere
+else, and each case runs like the replay cases above: end state with the
+whole data TCM, ELOG, TREC, ERRCNT, REPLAYS and cost against the model, no
+trap, the replays in the commit trace equal to the model's, and STATUS,
+``err_irq_o`` and the PC read back at the halt.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Covers
+   * - ``rawread_branch``
+     - seven conditional branches whose raw compare operand gives the
+       other direction, four taken and three not taken (equality, signed
+       and unsigned compares, sign and high bits, either operand), with
+       different register and store work on the two paths
+   * - ``rawread_jump``
+     - JR and CALLR targets whose raw value is other code, the middle of a
+       bundle, the JR target, or empty program memory (an illegal bundle)
+   * - ``rawread_load``
+     - load bases and an index whose raw value faults (above the range,
+       misaligned, negative, a vector past the end) or reaches a word with
+       two flipped bits that the program never reads
+   * - ``rawread_load_dma``
+     - word and vector loads whose raw base lies in the DMA area, on the
+       words that a stream of FIXED partial DMA writes keeps rewriting from
+       before the resume to the halt. At least one write beat must be taken
+       per eight running cycles
+   * - ``rawread_store``
+     - word, halfword and byte store data, and store addresses whose raw
+       value is a word the program reads later, misaligned, above the range,
+       a partial word with two flipped bits, a post-modify pointer or an
+       index
+   * - ``rawread_loop``
+     - LOOP counts of 4 and 5 that read as 0 and 1, an outer count of 3
+       that reads as 1, and a count of 0 that reads as 8
+   * - ``rawread_forward``
+     - flipped scalar, vector and accumulator words whose reads a forward
+       replaces, one or two bundles after the producer (branch, base, both
+       slots of one bundle, loop count, MUL result, MOVHI destination, store
+       data, JR target, load to VALU, VALU to MAC, read-out to store, MAC
+       accumulate and read-out). None may log or replay, and one flipped
+       read with no producer in flight must replay
+
 
 Replay, scrubber and injection items
 ------------------------------------
@@ -530,7 +580,8 @@ end or at the start of its next run, when ``clear_trace`` clears the count.
    * - Halt request during a replay
      - ``replay_halt``, ``ctrl_replay_hold``
    * - Correctable address register
-     - ``replay_addr_reg``, ``review_addr_reg_ce``
+     - ``replay_addr_reg``, ``review_addr_reg_ce``, ``rawread_load``,
+       ``rawread_load_dma``, ``rawread_store``
    * - Reset in mid-replay and mid-repair, run in the first cycle after it
      - ``replay_reset``
    * - Random programs with one correctable upset in every array

@@ -455,6 +455,7 @@ module ldsp_tb;
   `include "ldsp_tests_bounds.svh"
   `include "ldsp_tests_reset.svh"
   `include "ldsp_tests_apbseq.svh"
+  `include "ldsp_tests_rawread.svh"
 
   function automatic void prepare_memories(int seed);
     void'($urandom(seed));
@@ -495,6 +496,7 @@ module ldsp_tb;
     if (!known) bounds_test(name, known);
     if (!known) reset_test(name, known);
     if (!known) apbseq_test(name, known);
+    if (!known) rawread_test(name, known);
     if (!known) fail($sformatf("unknown test %s", name));
   endtask
 
