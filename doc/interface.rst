@@ -431,9 +431,9 @@ OVERFLOW is set, and ELOG keeps the highest-ranked one: a precise trap first,
 then an uncorrectable event, and among equals the first of commit,
 control-register check, AXI, data TCM drain, program TCM write, store buffer,
 scrubber and fatal halt. Every failing word of the committed PC and control
-registers counts in the cycle it is found, and every correctable one is
-corrected in that cycle. Among them ELOG keeps the lowest uncorrectable word,
-or else the lowest correctable one. An uncorrectable control word and the
+registers counts, and every correctable one is corrected in the cycle it is
+found. Among them ELOG keeps the lowest uncorrectable word, or else the lowest
+correctable one. An uncorrectable control word and the
 fatal halt it causes are events of one cycle, so ELOG keeps the CTRL event
 and both count.
 An event that causes a precise ECC trap also writes the trap record (TREC).
@@ -543,6 +543,15 @@ correctable read beats delays the write events further.
 When a register update and a clear from APB fall in the same cycle, the clear
 is applied first and the event second. An event is therefore never lost: the
 log stays VALID and a counter holds 1.
+
+Of the control words that fail in one cycle, the two that ELOG ranks reach
+ERRCNT[CTRL] in that cycle. Any further ones reach it one cycle later, and
+then also set OVERFLOW if the log was written in the cycle they were found.
+A read whose setup phase falls in that later cycle therefore still misses
+them. They are ordered against a clear by the cycle in which they were found,
+like the first two. A clear of ERRCNT[CTRL] in that cycle or before it leaves
+them counted, and a clear in the next cycle removes them. An ELOG clear in
+the next cycle leaves OVERFLOW clear in the same way.
 
 AXI port
 --------

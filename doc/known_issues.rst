@@ -28,8 +28,10 @@ Targets not met or not measured
   and ``dma_lost_q`` through 69 cells (-2.06 ns), because the decision for
   the next cycle waits for the grants of this cycle. The program TCM fetch
   grant (-4.31 ns) is a decision that leaves its unit in the cycle of its
-  inputs. ``cm_rev_more`` is decoded from every control word in C and goes
-  to the error counters (-6.76 ns). In decode the
+  inputs. The count of failing control words past the two report slots
+  now leaves commit from a flop, but the slots themselves
+  (``cm_rev_valid``, -2.63 ns) are still picked in C from the decode of
+  every control word and go to error control in that cycle. In decode the
   taken decision now ends at flops, because the front end stops on
   decode's registered full flag instead of its take, and decode misses only
   on the parity injection ``ij_index`` to ``dec_par_r`` (-2.20 ns). Fetch

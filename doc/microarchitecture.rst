@@ -1147,6 +1147,28 @@ one, with their syndromes. Any further failing words are only counted
 correctable word is corrected in place in the cycle it is found, so a commit
 write in the next cycle cannot hide an upset from ERRCNT.
 
+The count takes the decode of all 19 words and a popcount behind the slot
+picks, which is too late for an output to error control. Commit therefore
+registers it, with the rules it had before: correctable words always, and
+uncorrectable ones only in the cycle that enters the fatal halt. No squash
+masks it, because the control words are checked with or without a bundle in
+C. Error control adds the registered count one cycle after the slots and
+treats it as an event of the cycle before:
+
+- A counter clear in the cycle the count arrives drops it, because the clear
+  came after the words. A clear in the cycle of the words is applied before
+  them and leaves the late count to be added.
+- The count sets ELOG OVERFLOW only if the log was written in the cycle
+  before (``logged_q``), and an ELOG clear or a new event in its cycle takes
+  precedence. It never sets ERRIRQ, since an uncorrectable word past the
+  slots comes with the fatal halt event.
+- The count saturates with the other steps of ERRCNT[CTRL], reset clears the
+  flop, and a count registered in the cycle of a fatal halt is still added,
+  because error control runs on in the halted state.
+
+ERRCNT is not readable by MFC, and an APB read sees the late words one cycle
+after the slot words (``doc/interface.rst``).
+
 Injection uses the same bank paths. A TCM injection is a read-modify-write
 that writes the raw word with the masked bits flipped, at the rank below the
 repair. Flop arrays take an injection as an XOR on the stored word after any

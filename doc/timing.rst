@@ -167,7 +167,8 @@ overlap check sits on the late load-store path inside the load-store unit.
 Slacks are in ns, and the logic depth of each worst path is given in
 parentheses. The scalar unit was timed again once the loop setup
 (``sc_loop_set_r``, ``sc_loop_cnt_r``) took the budget of the taken decision,
-which it had missed by 6.87 ns as an ordinary port.
+which it had missed by 6.87 ns as an ordinary port, and the commit unit once
+the count of late control words left a flop (see Late control word count).
 
 .. list-table::
    :header-rows: 1
@@ -286,13 +287,13 @@ which it had missed by 6.87 ns as an ordinary port.
      - -1.55 (36)
      - -5.15 (26)
    * - ``ldsp_commit``
-     - 14,366
-     - -6.76
-     - 1,773
-     - 2.26 (42)
-     - 5.91 (51)
-     - -6.76 (54)
-     - -5.77 (29)
+     - 14,493
+     - -5.55
+     - 1,768
+     - 1.86 (42)
+     - 3.57 (57)
+     - -2.63 (35)
+     - -5.55 (27)
    * - ``ldsp_errctl``
      - 3,840
      - 2.84
@@ -372,10 +373,9 @@ Logic too deep for a path that has to stay inside the unit:
   through 69 cells (-2.06 ns) and ``dt_core_win_r`` 0.88 ns after its late
   budget. The bank set of R reaches ``dt_core_win_r`` with 0.13 ns to
   spare, but ``dma_lost_q`` 1.06 ns after the 3.8 ns share of the data TCM.
-- ``ldsp_commit``: the control registers to ``cm_rev_more`` (-6.76 ns,
-  54 cells). The count of unreported control-word errors goes to the error
-  counters and is formed in the same cycle from the SECDED decode of every
-  control word.
+- ``ldsp_commit``: the control registers to the report slots of error
+  control (``cm_rev_valid``, -2.63 ns, 35 cells). The slots are picked in C
+  from the SECDED decode of every control word.
 - ``ldsp_vmac``: the tag of C to the read-out data register (-0.57 ns,
   63 cells). ``ldsp_lsu``, ``ldsp_dtcm`` and ``ldsp_fetch`` send a decoded
   value from registers too late for an ordinary output: the store-buffer
@@ -396,7 +396,7 @@ budgets, and in the core it breaks the rule that control leaves a flop:
 - ``ldsp_issue``: the register indices of decode to ``iss_issue_r``
   (-3.54 ns, 19 cells).
 - ``ldsp_commit``: the parity error of a slot (``va_par_err_c``) to the
-  commit enable ``cm_commit_c`` (-3.16 ns), the fatal event (-4.15 ns) and
+  commit enable ``cm_commit_c`` (-3.40 ns), the fatal event (-4.41 ns) and
   the other event outputs to error control.
 
 Ports whose budget does not match their use:
@@ -405,8 +405,8 @@ Ports whose budget does not match their use:
   address to the read error flags (-5.10 ns, -5.99 ns and -5.14 ns). The
   scalar file has a split of its own for the R read, but the vector file and
   the accumulators are timed as ordinary ports.
-- ``ldsp_commit``: 1,665 of its 1,773 failing endpoints, among them
-  ``iss_pc_c`` to ``cm_trc_next_pc`` (-5.77 ns), are outputs of the commit
+- ``ldsp_commit``: 1,665 of its 1,768 failing endpoints, among them
+  ``iss_pc_c`` to ``cm_trc_next_pc`` (-5.55 ns), are outputs of the commit
   trace, which only the testbench reads and ``make synth`` removes.
 - ``ldsp_valu``, ``ldsp_vmac``, ``ldsp_scalar`` and ``ldsp_inject``: the
   parity injection to the parity error outputs (-1.97 ns, -1.81 ns and
@@ -534,6 +534,79 @@ Every group meets its budget, but ``reset-output`` does not, because an
 output cleared by a fall of ``rst_n`` at 6.25 ns cannot leave by 5.0 ns. The
 receiving units have not been timed against the later arrival (see
 ``doc/known_issues.rst``).
+
+Late control word count
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Commit counts the failing control words past the two report slots
+(``cm_rev_more``) from the SECDED decode of all 19 words. The count used to
+go to the error counters in the cycle it was formed. Commit now registers it,
+and error control adds it a cycle later (``doc/microarchitecture.rst``,
+Replay and repair). We ran ``make unit-timing UNIT=ldsp_commit`` on revision
+8ae971e and on this one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 10 10 14 14 14 14
+
+   * - Module
+     - Cells
+     - Worst (ns)
+     - Failing
+     - Input to flop
+     - Flop to flop
+     - Flop to output
+     - Input to output
+   * - ``ldsp_commit`` before
+     - 14,366
+     - -6.76
+     - 1,773
+     - 2.26 (42)
+     - 5.91 (51)
+     - -6.76 (54)
+     - -5.77 (29)
+   * - ``ldsp_commit`` after
+     - 14,493
+     - -5.55
+     - 1,768
+     - 1.86 (42)
+     - 3.57 (57)
+     - -2.63 (35)
+     - -5.55 (27)
+
+The count now leaves its flop with 4.40 ns to spare, and the path into that
+flop is the deepest of the unit (57 cells, 3.57 ns of slack). The worst path
+of the unit is the commit trace, which ``make synth`` removes. We also ran
+``report_checks`` to each output on the netlist and constraints of these
+runs. The other outputs to error control that are picked from the decoded
+control words in the same cycle still fail:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Output, worst path from a flop
+     - Before
+     - After
+   * - ``cm_rev_valid``
+     - -2.57 ns (31)
+     - -2.63 ns (35)
+   * - ``cm_rev_ue``
+     - -2.22 ns (32)
+     - -2.36 ns (34)
+   * - ``cm_rev_syn``
+     - -2.36 ns (33)
+     - -2.37 ns (35)
+   * - ``cm_fatal_ev``
+     - FATAL_BEFORE
+     - FATAL_AFTER
+
+Registering these would take flops of their own and would move the log
+entry, ERRIRQ and the NONE event of a fatal halt to the cycle after the halt,
+so they are left for a change of their own. The paths from the slot parity
+inputs to ``cm_commit_c`` and ``cm_fatal_ev`` are the same RTL as before but
+were mapped a little deeper (-3.40 ns and -4.41 ns against -3.16 ns and
+-4.15 ns).
 
 Layout unit by unit
 -------------------
@@ -1177,7 +1250,7 @@ Not done yet
   changes, and misses by 20.16 ns after global placement. The later
   revisions have not been placed.
 - Fourteen of the twenty units still fail ``make unit-timing``, by up to
-  6.76 ns, although every flop-to-flop path meets the period. ``ldsp_apb``
+  5.99 ns (``ldsp_vrf``), although every flop-to-flop path meets the period. ``ldsp_apb``
   now meets every group. The late load-store path is 3.64 ns over its
   share in the load-store unit and 1.06 ns over it in the data TCM, and the
   decisions that leave a unit in the cycle of their inputs need RTL

@@ -158,7 +158,7 @@ module ldsp_commit (
     output wire [ 1:0] cm_rev_valid,  // control-state upsets, array CTRL, two slots
     output wire [ 1:0] cm_rev_ue,
     output wire [15:0] cm_rev_syn,
-    output wire [ 4:0] cm_rev_more,   // failing control words past the two slots
+    output reg  [ 4:0] cm_rev_more,   // failing control words past the two slots, a cycle late
     output wire        cm_fatal_ev,
 
     // REPLAY
@@ -781,8 +781,14 @@ module ldsp_commit (
   assign cm_rev_valid = cr_err_valid & (~cr_err_ue | {2{ctrl_fatal}});
   assign cm_rev_ue = cr_err_ue;
   assign cm_rev_syn = {1'b0, cr_err_syn[13:7], 1'b0, cr_err_syn[6:0]};
-  assign cm_rev_more = cr_more_ce + (ctrl_fatal ? cr_more_ue : 5'd0);
   assign cm_fatal_ev = enter_fatal;
+
+  // The count of the words past the two slots needs the decode of every word,
+  // so it leaves a flop and error control adds it one cycle after the slots.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cm_rev_more <= 5'd0;
+    else cm_rev_more <= cr_more_ce + (ctrl_fatal ? cr_more_ue : 5'd0);
+  end
 
   // COMMIT TRACE
   // Vector writes are listed in the order VA, LS load, VM read-out. At most

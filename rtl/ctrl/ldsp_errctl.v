@@ -247,14 +247,10 @@ module ldsp_errctl (
   reg [CountW-1:0] event_count;
   integer source;
 
-  // Control words past the two slots count without a record, because a
-  // slot word always ranks above them.
-  wire [CountW-1:0] more_count = {{(CountW - 5) {1'b0}}, cm_rev_more};
-
   always @(*) begin
     chosen = {RecW{1'b0}};
     chosen_rank = 2'd0;
-    event_count = more_count;
+    event_count = {CountW{1'b0}};
     for (source = NSources - 1; source >= 0; source = source - 1) begin
       if (event_valid[source]) begin
         event_count = event_count + {{(CountW - 1) {1'b0}}, 1'b1};
@@ -268,6 +264,14 @@ module ldsp_errctl (
 
   wire any_event = |event_valid;
 
+  // CONTROL WORDS PAST THE TWO SLOTS
+  // They count without a record, because a slot word always ranks above them.
+  // Commit sends their count a cycle late, so they are events of the cycle
+  // before. A clear in the cycle they arrive drops them, and they set OVERFLOW
+  // only if that cycle wrote the log.
+  wire [CountW-1:0] more_count = {{(CountW - 5) {1'b0}}, cm_rev_more};
+  wire more_late = |cm_rev_more;
+
   // ERROR LOG AND TRAP RECORD
   reg elog_valid_q;
   reg elog_overflow_q;
@@ -276,6 +280,7 @@ module ldsp_errctl (
   reg trec_overflow_q;
   reg [RecW-1:0] trec_q;
   reg errirq_q;
+  reg logged_q;  // the log was written last cycle
 
   wire trap_event = cm_ev_valid && cm_ev_trap;
   wire elog_live = elog_valid_q && !apb_elog_clr[ClrElog];
@@ -293,7 +298,10 @@ module ldsp_errctl (
       trec_overflow_q <= 1'b0;
       trec_q          <= {RecW{1'b0}};
       errirq_q        <= 1'b0;
+      logged_q        <= 1'b0;
     end else begin
+      logged_q <= any_event;
+
       if (any_event) begin
         elog_valid_q <= 1'b1;
         elog_overflow_q <= elog_live || (event_count > {{(CountW - 1) {1'b0}}, 1'b1});
@@ -301,6 +309,8 @@ module ldsp_errctl (
       end else if (apb_elog_clr[ClrElog]) begin
         elog_valid_q    <= 1'b0;
         elog_overflow_q <= 1'b0;
+      end else if (more_late && logged_q) begin
+        elog_overflow_q <= 1'b1;
       end
 
       if (trap_event && trec_live) begin
@@ -354,7 +364,7 @@ module ldsp_errctl (
       integer              index;
 
       always @(*) begin
-        step = (array == LDSP_ARR_CTRL) ? more_count : {CountW{1'b0}};
+        step = (array == LDSP_ARR_CTRL && !apb_cnt_clr[array]) ? more_count : {CountW{1'b0}};
         for (index = 0; index < NSources; index = index + 1) begin
           if (event_valid[index] && (event_record[index*RecW+RecArrayLo+:4] == array)) begin
             step = step + {{(CountW - 1) {1'b0}}, 1'b1};
@@ -362,7 +372,8 @@ module ldsp_errctl (
         end
       end
 
-      // A clear from APB applies before an event of the same cycle.
+      // A clear from APB applies before an event of the same cycle, and after
+      // the late control word count, which belongs to the cycle before.
       wire [XLen-1:0] base = apb_cnt_clr[array] ? {XLen{1'b0}} : count_q;
       wire [  XLen:0] sum = {1'b0, base} + {{(XLen + 1 - CountW) {1'b0}}, step};
 

@@ -387,7 +387,8 @@ module ldsp_ctrl_tb;
     check(cr_err_valid == 2'b11 && cr_err_ue == 2'b01 && cr_ue, "uncorrectable word not first");
     check(cr_more_ce == 5'd2 && cr_more_ue == 5'd0, "words past the slots not counted");
     step();
-    check(cr_err_valid == 2'b01 && cr_more_ce == 5'd0, "correctable words not fixed beside one uncorrectable");
+    check(cr_err_valid == 2'b01 && cr_more_ce == 5'd0,
+          "correctable words not fixed beside one uncorrectable");
     u_ctrl_regs.cm_creg_mem_q[12] = u_ctrl_regs.cm_creg_mem_q[12] ^ mask_a ^ mask_c;
     #1;
     check(cr_err_valid == 2'b00 && !cr_ue, "uncorrectable word not restored");
@@ -518,6 +519,55 @@ module ldsp_ctrl_tb;
     cnt_clr  = '0;
   endtask
 
+  // Two control words in one cycle and three more counted in the next, with a
+  // counter clear in either cycle and a DTCM event beside the late count.
+  task automatic ctrl_late(bit clear_slots, bit clear_late, int slots_count, int expected);
+    int seen;
+    clear_all();
+    rev_valid = 2'b11;
+    cnt_clr[LDSP_ARR_CTRL] = clear_slots;
+    step();
+    rev_valid = '0;
+    cnt_clr = '0;
+    seen = count(LDSP_ARR_CTRL);
+    check(seen == slots_count, $sformatf("control word slots: ERRCNT CTRL %0d", seen));
+    rev_more = 5'd3;
+    rmw_ev = 4'b0001;
+    cnt_clr[LDSP_ARR_CTRL] = clear_late;
+    step();
+    rev_more = '0;
+    rmw_ev = '0;
+    cnt_clr = '0;
+    seen = count(LDSP_ARR_CTRL);
+    check(seen == expected, $sformatf(
+          "late control words, clears %b%b: ERRCNT CTRL %0d, expected %0d",
+          clear_slots,
+          clear_late,
+          seen,
+          expected
+          ));
+  endtask
+
+  // One cycle of control word slots, late count and ELOG clear, then VALID and OVERFLOW.
+  task automatic ctrl_late_log(logic [1:0] valid, logic [4:0] more, bit clear,
+                               logic [1:0] expected);
+    rev_valid = valid;
+    rev_more = more;
+    elog_clr[0] = clear;
+    step();
+    rev_valid = '0;
+    rev_more  = '0;
+    elog_clr  = '0;
+    check(elog_info[1:0] == expected, $sformatf(
+          "slots %b, late count %0d, clear %b: ELOG OVERFLOW and VALID %b, expected %b",
+          valid,
+          more,
+          clear,
+          elog_info[1:0],
+          expected
+          ));
+  endtask
+
   task automatic test_errctl();
     // two control words in one cycle
     clear_all();
@@ -579,9 +629,10 @@ module ldsp_ctrl_tb;
     step();
     rmw_ev = '0;
     check(count(LDSP_ARR_DTCM) == 4 && !err_irq, "four correctable read-modify-write words");
-    check(elog_addr == 32'h0100 && elog_info[10:4] == {LDSP_SRC_DMA, LDSP_ARR_DTCM} &&
+    check(
+        elog_addr == 32'h0100 && elog_info[10:4] == {LDSP_SRC_DMA, LDSP_ARR_DTCM} &&
           elog_info[23:16] == 8'h0d && elog_info[2:1] == 2'b01,
-          $sformatf("correctable DMA merge word not logged first: %08h %08h", elog_info, elog_addr));
+        $sformatf("correctable DMA merge word not logged first: %08h %08h", elog_info, elog_addr));
 
     // an uncorrectable drain word outranks a correctable DMA word
     clear_all();
@@ -591,21 +642,40 @@ module ldsp_ctrl_tb;
     rmw_ev = '0;
     rmw_ue = '0;
     check(count(LDSP_ARR_DTCM) == 2 && err_irq, "drain poison beside a DMA correction");
-    check(elog_addr == 32'h0040 && elog_info[10:4] == {LDSP_SRC_DRAIN, LDSP_ARR_DTCM} &&
-          elog_info[2] == 1'b1, "uncorrectable drain word not logged");
+    check(
+        elog_addr == 32'h0040 && elog_info[10:4] == {LDSP_SRC_DRAIN, LDSP_ARR_DTCM} &&
+          elog_info[2] == 1'b1,
+        "uncorrectable drain word not logged");
 
-    // control words past the two slots count with every other event of the cycle
+    // control words past the two slots arrive a cycle after the slots and count
+    // with every other event of that cycle
+    ctrl_late(1'b0, 1'b0, 2, 5);
+    check(count(LDSP_ARR_DTCM) == 1, "DTCM event beside the late control words");
+
+    // a clear in the cycle of the slots comes before every word, one in the
+    // cycle of the late count after every word
+    ctrl_late(1'b1, 1'b0, 2, 5);
+    ctrl_late(1'b0, 1'b1, 2, 0);
+
+    // the late count sets OVERFLOW only when the cycle before wrote the log, and
+    // an ELOG clear in its cycle comes after it
     clear_all();
-    rev_valid = 2'b11;
+    ctrl_late_log(2'b01, 5'd0, 1'b0, 2'b01);
+    ctrl_late_log(2'b00, 5'd1, 1'b1, 2'b00);
+    ctrl_late_log(2'b01, 5'd0, 1'b0, 2'b01);
+    ctrl_late_log(2'b00, 5'd1, 1'b0, 2'b11);
+    clear_all();
+    ctrl_late_log(2'b01, 5'd0, 1'b0, 2'b01);
+    ctrl_late_log(2'b00, 5'd0, 1'b0, 2'b01);
+    ctrl_late_log(2'b00, 5'd2, 1'b0, 2'b01);
+    check(count(LDSP_ARR_CTRL) == 3, "late control words without a log write before them");
+
+    // the late count saturates ERRCNT
+    u_errctl.g_errcnt[LDSP_ARR_CTRL].count_q = 32'hffff_fffe;
     rev_more = 5'd3;
-    rmw_ev = 4'b0001;
     step();
-    rev_valid = '0;
     rev_more = '0;
-    rmw_ev = '0;
-    check(count(LDSP_ARR_CTRL) == 5 && count(LDSP_ARR_DTCM) == 1,
-          $sformatf("ERRCNT CTRL %0d DTCM %0d, expected 5 and 1", count(LDSP_ARR_CTRL),
-                    count(LDSP_ARR_DTCM)));
+    check(count(LDSP_ARR_CTRL) == 32'hffff_ffff, "late count did not saturate ERRCNT");
 
     // the store buffer ranks before the scrubber
     clear_all();
