@@ -228,6 +228,13 @@ Top-level directed tests
    * - ``weak_ctrl_three``
      - three control words flipped in one cycle while bundles commit, the
        committed PC the third. All three count in ERRCNT
+   * - ``weak_ctrl_clear``
+     - four control words flipped in one cycle while bundles commit, two of
+       them past the report slots, with an ERRCNT[CTRL] clear ending its
+       access phase from two cycles before the flips to two cycles after.
+       The count reads 0 after an earlier clear and 4 after a clear in the
+       cycle of the flips or later, and ELOG keeps the lowest word with
+       OVERFLOW
    * - ``weak_pipe_slot``
      - a PIPE injection into the SB and the LS register of each stage from E1
        to C, armed ahead of six bundles without an operation in that slot.
@@ -893,7 +900,10 @@ Unit testbenches
        file repair of correctable, uncorrectable and clean words, flop and
        control-word injection behind a write, two and three control-word
        upsets in one cycle, and error counting of scrubber, poison,
-       control-word and replay events with the clear-first rule
+       control-word and replay events with the clear-first rule. The late
+       count of control words past the report slots is checked against a
+       counter clear in its own cycle and the cycle before, against an ELOG
+       clear and a log written or not in the cycle before, and at saturation
 
 Kernels against NumPy
 ---------------------

@@ -25,9 +25,15 @@ task automatic weak_drain_run(int words[$], logic [38:0] masks[$], int store_at,
   end
   read_data_now();
   foreach (words[i])
-  check(dtcm_seen[words[i]] === dtcm_clean(words[i]),
-        $sformatf("%s: word %04h holds %010h, expected %010h", what, 4 * words[i],
-                  dtcm_seen[words[i]], dtcm_clean(words[i])));
+    check(dtcm_seen[words[i]] === dtcm_clean(words[i]), $sformatf(
+          "%s: word %04h holds %010h, expected %010h",
+          what,
+          4 * words[i],
+          dtcm_seen[words[i]],
+          dtcm_clean(
+              words[i]
+          )
+          ));
   expect_model_log(what);
   check(err_irq === 1'b0, $sformatf("%s: err_irq_o set by a corrected word", what));
   check(iss_traps == 0 && iss_replays == 0, $sformatf("%s: trap or replay", what));
@@ -72,15 +78,16 @@ task automatic weak_merge_beat(int addr, logic [38:0] low_mask, logic [38:0] hig
   axi_queue_write(burst);
   axi_wait_idle();
   expect_model_log(what);
-  check(err_irq === iss_errirq, $sformatf("%s: err_irq_o %b, expected %b", what, err_irq,
-                                          iss_errirq));
+  check(err_irq === iss_errirq, $sformatf("%s: err_irq_o %b, expected %b", what, err_irq, iss_errirq
+        ));
   read_data();
   for (int k = 0; k < 2; k++) begin
     logic [38:0] expected = dtcm_clean(low + k);
     if ((k ? high_mask : low_mask) == WEAK_TWO_FLIPS) expected ^= {7'h64, 32'h0};
-    check(dtcm_seen[low+k] === expected,
-          $sformatf("%s: word %04h holds %010h, expected %010h", what, 4 * (low + k),
-                    dtcm_seen[low+k], expected));
+    check(
+        dtcm_seen[low+k] === expected, $sformatf(
+        "%s: word %04h holds %010h, expected %010h", what, 4 * (low + k), dtcm_seen[low+k], expected
+        ));
   end
   u_apb.write_ok(LDSP_APB_ELOG_CLR, 32'h7);
   iss_log_clear(3'b111);
@@ -132,15 +139,68 @@ task automatic test_weak_ctrl_three();
   review_flip_creg(18, 39'h1 << 12);
   @(posedge clk);
   #1;
-  check(u_core.u_commit.u_ctrl_regs.cm_creg_mem_q[18] ===
-        {secded_check(32, {32'h0, u_core.u_commit.u_ctrl_regs.cm_creg_mem_q[18][31:0]})[6:0],
-         u_core.u_commit.u_ctrl_regs.cm_creg_mem_q[18][31:0]},
+  check(u_core.u_commit.u_ctrl_regs.cm_creg_mem_q[18] === {secded_check(
+        32, {32'h0, u_core.u_commit.u_ctrl_regs.cm_creg_mem_q[18][31:0]}
+        ) [6:0], u_core.u_commit.u_ctrl_regs.cm_creg_mem_q[18][31:0]},
         "committed PC not clean one cycle after the flips");
   review_finish();
-  u_apb.expect_read(LDSP_APB_ELOG_INFO,
-                    log_info(0, LDSP_ARR_CTRL, LDSP_SRC_CHECK, 0,
-                             flip_syndrome(32, {33'h0, mask_low})) | 32'h2);
+  u_apb.expect_read(LDSP_APB_ELOG_INFO, log_info(
+                    0, LDSP_ARR_CTRL, LDSP_SRC_CHECK, 0, flip_syndrome(32, {33'h0, mask_low})
+                    ) | 32'h2);
   u_apb.expect_read(LDSP_APB_ERRCNT0 + 4 * LDSP_ARR_CTRL, 3);
+  u_apb.expect_read(LDSP_APB_TREC_INFO, 0);
+  check(err_irq === 1'b0, "err_irq_o set by corrected control words");
+endtask
+
+// Four control words fail in one cycle while bundles commit, two of them past the report
+// slots, and an ERRCNT clear ends its access phase from two cycles before to two cycles
+// after. A clear in the cycle of the flips or later comes first and leaves all four counted,
+// an earlier one clears them all.
+task automatic test_weak_ctrl_clear();
+  int words[4] = '{LDSP_CR_CAUSE, LDSP_CR_LS1, LDSP_CR_AB1, 18};
+  logic [38:0] mask_low = 39'h1 << 6;
+  logic [11:0] ctrl_count = LDSP_APB_ERRCNT0 + 4 * LDSP_ARR_CTRL;
+  asm_review_ctrl_program();
+  review_start();
+  review_resume();
+  repeat (20) @(posedge clk);
+  /* verilator unroll_disable */
+  for (int offset = -2; offset <= 2; offset++) begin
+    logic [31:0] count;
+    u_apb.write_ok(LDSP_APB_ELOG_CLR, 32'h1);
+    @(posedge clk);
+    #1;
+    fork
+      u_apb.write_ok(ctrl_count, 32'h0);
+      begin
+        repeat (2) @(posedge clk);
+        #1;
+        check(u_core.apb_cnt_clr[LDSP_ARR_CTRL] === 1'b1,
+              "ERRCNT CTRL clear not in the third cycle of its write");
+      end
+      begin
+        if (offset > -2) begin
+          repeat (2 + offset) @(posedge clk);
+          #1;
+        end
+        review_flip_creg(words[0], mask_low);
+        for (int i = 1; i < 4; i++) review_flip_creg(words[i], 39'h1 << (10 + 5 * i));
+      end
+    join
+    repeat (4) @(posedge clk);
+    read_apb(ctrl_count, count);
+    check(count == (offset < 0 ? 0 : 4), $sformatf(
+          "flips %0d cycles after the clear: ERRCNT CTRL %0d, expected %0d",
+          offset,
+          count,
+          offset < 0 ? 0 : 4
+          ));
+    u_apb.expect_read(LDSP_APB_ELOG_INFO, log_info(
+                      0, LDSP_ARR_CTRL, LDSP_SRC_CHECK, 0, flip_syndrome(32, {33'h0, mask_low})
+                      ) | 32'h2);
+  end
+  check(halted === 1'b0, "the loop ended before the last clear");
+  review_finish();
   u_apb.expect_read(LDSP_APB_TREC_INFO, 0);
   check(err_irq === 1'b0, "err_irq_o set by corrected control words");
 endtask
@@ -153,6 +213,7 @@ task automatic weak2_test(input string name, output bit known);
     "weak_dma_merge": test_weak_dma_merge();
     "weak_ptcm_merge_fix": test_weak_ptcm_merge_fix();
     "weak_ctrl_three": test_weak_ctrl_three();
+    "weak_ctrl_clear": test_weak_ctrl_clear();
     default: known = 0;
   endcase
 endtask
