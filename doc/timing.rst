@@ -578,8 +578,9 @@ The count now leaves its flop with 4.40 ns to spare, and the path into that
 flop is the deepest of the unit (57 cells, 3.57 ns of slack). The worst path
 of the unit is the commit trace, which ``make synth`` removes. We also ran
 ``report_checks`` to each output on the netlist and constraints of these
-runs. The other outputs to error control that are picked from the decoded
-control words in the same cycle still fail:
+runs. The other outputs that are formed from the decoded control words in
+the same cycle still fail. The slot outputs carry the two reported words,
+and the worst paths of the last three start at a control word as well:
 
 .. list-table::
    :header-rows: 1
@@ -598,12 +599,19 @@ control words in the same cycle still fail:
      - -2.36 ns (33)
      - -2.37 ns (35)
    * - ``cm_fatal_ev``
-     - FATAL_BEFORE
-     - FATAL_AFTER
+     - -1.10 ns (29)
+     - -1.04 ns (27)
+   * - ``cm_ev_valid``
+     - -0.33 ns (24)
+     - -0.20 ns (24)
+   * - ``cm_commit_c``
+     - -0.11 ns (25)
+     - -0.03 ns (23)
 
-Registering these would take flops of their own and would move the log
-entry, ERRIRQ and the NONE event of a fatal halt to the cycle after the halt,
-so they are left for a change of their own. The paths from the slot parity
+Registering the slots and the fatal event would take flops of their own and
+would move the log entry, ERRIRQ and the NONE event of a fatal halt to the
+cycle after the halt, and the commit enable decides the bundle in C, so they
+are left for a change of their own. The paths from the slot parity
 inputs to ``cm_commit_c`` and ``cm_fatal_ev`` are the same RTL as before but
 were mapped a little deeper (-3.40 ns and -4.41 ns against -3.16 ns and
 -4.15 ns).
