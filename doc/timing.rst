@@ -616,6 +616,11 @@ inputs to ``cm_commit_c`` and ``cm_fatal_ev`` are the same RTL as before but
 were mapped a little deeper (-3.40 ns and -4.41 ns against -3.16 ns and
 -4.15 ns).
 
+Error control now also gates the late count with the counter clear and keeps
+one more flop. ``make unit-timing UNIT=ldsp_errctl`` on this revision still
+meets every budget, with 2.92 ns of slack from ``axi_err_array`` to an error
+counter.
+
 Layout unit by unit
 -------------------
 
