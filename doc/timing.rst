@@ -167,8 +167,10 @@ overlap check sits on the late load-store path inside the load-store unit.
 Slacks are in ns, and the logic depth of each worst path is given in
 parentheses. The scalar unit was timed again once the loop setup
 (``sc_loop_set_r``, ``sc_loop_cnt_r``) took the budget of the taken decision,
-which it had missed by 6.87 ns as an ordinary port, and the commit unit once
-the count of late control words left a flop (see Late control word count).
+which it had missed by 6.87 ns as an ordinary port, decode and fetch once
+the front end took its own take (see D take on the full flag), and the
+commit unit once the count of late control words left a flop (see Late
+control word count).
 
 .. list-table::
    :header-rows: 1
@@ -183,13 +185,13 @@ the count of late control words left a flop (see Late control word count).
      - Flop to output
      - Input to output
    * - ``ldsp_fetch``
-     - 14,814
-     - -1.66
-     - 30
-     - 2.53 (18)
-     - 8.46 (29)
-     - -0.53 (26)
-     - -1.66 (4)
+     - 14,353
+     - -1.58
+     - 20
+     - 2.28 (14)
+     - 8.59 (30)
+     - -0.36 (27)
+     - -1.58 (6)
    * - ``ldsp_ptcm``
      - 4,664
      - -4.31
@@ -199,13 +201,13 @@ the count of late control words left a flop (see Late control word count).
      - 0.45 (21)
      - -4.31 (18)
    * - ``ldsp_decode``
-     - 4,041
-     - -6.42
-     - 2
-     - 1.34 (19)
-     - 11.60 (20)
+     - 4,066
+     - -2.20
+     - 1
+     - 1.41 (18)
+     - 11.61 (19)
      - 0.22 (0)
-     - -6.42 (4)
+     - -2.20 (7)
    * - ``ldsp_issue``
      - 42,491
      - -3.54
