@@ -38,11 +38,19 @@ Targets not met or not measured
   misses on ``cm_fetch_en`` to ``fe_redirect_f1`` (-1.58 ns) and its 1.0 ns
   share of the taken decision, ``sc_redirect_r`` to ``fe_line_f1``
   (-0.22 ns). These figures have no wires. The whole core, placed on
-  revision 90a10de (before the D take and APB changes), shows -20.16 ns of
-  worst setup slack and 20,440 failing endpoints after global placement
-  (``make pnr-place-timing``), on the late load-store path from the register
-  indices of decode through the scalar file read, which alone ends 7 ns
-  past its split.
+  revision 8ae971e, shows -20.52 ns of worst setup slack and 21,258 failing
+  endpoints after global placement (``make pnr-place-timing``). Its worst
+  path is the late DMA arrival: the AXI read queue selects the beat address
+  through a mux, and the data TCM's row compares, late grant and bank
+  operations run before the decision for the next cycle. On revision
+  90a10de (-20.16 ns) the worst path ran from the register indices of
+  decode through the scalar file read, which alone ended 7 ns past its
+  split. The register files still correct the word in the read path of the
+  scalar file. Dropping it there needs a change of the load-store unit,
+  because an access on an uncorrected base or index could hold or wait for
+  banks that the corrected address would not, and a correctable error could
+  then cost more than 12 cycles (``doc/design_review.rst``, plans not
+  built).
 - The reset assertion through the clear pins to the SRAM macro inputs has
   been timed only on one data TCM bank (``make unit-timing UNIT=ldsp_dbank``),
   with 7.76 ns of setup slack and -0.12 ns of hold slack before any hold

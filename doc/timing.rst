@@ -1086,36 +1086,43 @@ routing tiles overflowed (weighted congestion 1.12 on Metal2 to Metal5).
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 32 17 17 17 17
 
    * - Figure (slow corner, placement parasitics)
      - First run
      - Round 1
      - Control redesign
+     - Revision 8ae971e
    * - Worst setup slack
      - -38.29 ns
      - -26.68 ns
      - -20.16 ns
+     - -20.52 ns
    * - Total negative slack
      - -251,079 ns
      - -293,991 ns
      - -168,218 ns
+     - -177,828 ns
    * - Failing endpoints (clk group)
      - 21,603
      - 22,478
      - 20,440
+     - 21,258
    * - Worst reset recovery slack
      - -0.42 ns
      - -1.27 ns
      - 4.44 ns
+     - 4.49 ns
    * - Worst hold slack, fast corner, before clock tree
      - -0.35 ns
      - -0.21 ns
+     - -0.24 ns
      - -0.24 ns
    * - Cells after repair, macros included
      - 314,027
      - 383,849
      - 391,555
+     - 389,218
 
 The control redesign was placed on revision 90a10de, before the D take and
 APB changes, with ``make synth`` (36 minutes), placement to
@@ -1130,6 +1137,21 @@ budget. The R bypass of issue takes it to 15.7 ns, the address generator to
 28.6 ns, and the data TCM decision to 35.3 ns. The scalar file read alone
 is therefore 7 ns past the whole split, before any of the logic depth that
 the unit runs show.
+
+Revision 8ae971e, with the D take and APB changes, was placed the same way
+(``make synth`` 23 minutes, 325,923 cells before repair, placement 54
+minutes with 14.7 % of the global routing tiles overflowed). Its worst path
+is the late DMA arrival in the data TCM. The read queue of the AXI port
+selects the beat address (``axi_dt_addr``) through its queue flops and a
+mux, which reaches the data TCM at 8.0 ns after 2.3 ns of fan-out buffers.
+There the rewrite-slot and read-in-flight row compares, the late DMA grant
+and the bank operations run to 24 ns, and the decision for the next cycle
+ends at a grant flop at 35.6 ns (-20.52 ns). The next endpoints are the
+other grant flops of the data TCM and the hold copies of the load-store
+unit (-19.46 ns), which start at a hold copy and run through the E1
+request. The report gives one path per endpoint, so the path of the
+control redesign through the scalar file read, which ends at the same grant
+flop, is not shown for this revision.
 
 The worst path
 ~~~~~~~~~~~~~~
@@ -1261,9 +1283,10 @@ Not done yet
   ``ldsp_inject`` and ``ldsp_errctl`` were made on revision 90a10de, before
   the APB and D take changes and the new loop setup budget, and have not
   been repeated since.
-- The whole core was placed on revision 90a10de, before the D take and APB
-  changes, and misses by 20.16 ns after global placement. The later
-  revisions have not been placed.
+- The whole core was placed on revision 8ae971e and misses by 20.52 ns
+  after global placement. The changes after it (the late control word
+  count, the uncorrected vector and accumulator reads) have not been
+  placed.
 - Fourteen of the twenty units still fail ``make unit-timing``, by up to
   5.99 ns (``ldsp_vrf``), although every flop-to-flop path meets the period. ``ldsp_apb``
   now meets every group. The late load-store path is 3.64 ns over its

@@ -98,7 +98,7 @@ What is in the RTL and exercised by the tests today:
 
 Timing at 64 MHz is not closed. The control paths now leave flops, but the
 paths that cross a unit in one cycle still miss their unit budgets, and the
-placed core misses by 20.16 ns on the late load-store path. `doc/known_issues.rst` lists this and
+placed core misses by 20.52 ns on the late DMA arrival in the data TCM. `doc/known_issues.rst` lists this and
 every failing test and weakness found.
 
 ## Running
@@ -186,7 +186,7 @@ with it. Targets are the specification's.
 | Murphi, bank-word protocol | no error within five minutes | 7,777,914 states, no error, 116 s | `make model` |
 | Murphi, pipeline | no error within five minutes | 3,540,051 states, no error, 76 s | `make model` |
 | Standard cells after synthesis (SRAM macros excluded) | none set | 328,368 cells, 4.97 mm2 (325,218 cells and 4.90 mm2 before the control redesign) | `make synth` |
-| Setup slack at the slow corner, 64 MHz, after global placement | not negative | -20.16 ns, TNS -168,218 ns, on the control redesign (revision 90a10de, before the D take and APB changes), from -26.68 ns after the first round of timing changes and -38.29 ns at first (`doc/timing.rst`) | `make pnr-place-timing` |
+| Setup slack at the slow corner, 64 MHz, after global placement | not negative | -20.52 ns, TNS -177,828 ns, on revision 8ae971e, against -20.16 ns on the control redesign (revision 90a10de), -26.68 ns after the first round of timing changes and -38.29 ns at first (`doc/timing.rst`) | `make pnr-place-timing` |
 | Unit timing of the twenty units, slow corner, no wires, unit port budgets | no negative slack | every flop-to-flop path meets, with 3.19 ns of slack or more; paths that cross a unit in one cycle still fail in fourteen units (`ldsp_apb` now meets every budget), worst -5.99 ns in `ldsp_vrf` (`doc/timing.rst`) | `make unit-timing` |
 | Unit layout, every net routed, no DRC violation, no negative setup or hold slack at both corners | every unit | `ldsp_axi`: 0 unrouted nets, 0 DRC violations, setup +1.06 ns slow and +3.25 ns fast, hold +0.40 ns slow and +0.02 ns fast, with 6.0 ns on the AXI ports instead of the 6.25 ns of the core port budget. `ldsp_apb`, `ldsp_sync`, `ldsp_repair` and `ldsp_scrub` also meet every figure. `ldsp_inject` is routed clean but misses setup by 2.16 ns, `ldsp_errctl` was stopped in detailed routing, and the other 13 unit runs were not made (`doc/timing.rst`) | `make pnr`, `make pnr-report` |
 | Control outputs after reset from X, SG13G2 netlist in Icarus | every control output known | every control output known from the first cycle after reset through 400 idle cycles, on the netlist of the redesigned core | `make gate-sim` |
