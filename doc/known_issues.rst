@@ -41,6 +41,15 @@ Targets not met or not measured
   (``make pnr-place-timing``), on the late load-store path from the register
   indices of decode through the scalar file read, which alone ends 7 ns
   past its split.
+- The scalar register file still corrects in its read path, and its
+  decoder (syndrome, column match and data XOR) lies on the late load-store
+  path above. The vector file and the accumulators return raw data. A raw
+  scalar base or index would send the first pass of a flagged load or store
+  to another address, where it can hold in E1 for an older store or wait for
+  a bank, and that wait would add to the 12 cycles that a correctable error
+  may cost. Raw scalar reads need the load-store unit to drop the hold and
+  bank request of an access whose base or index read was flagged, which is
+  not built.
 - The reset assertion through the clear pins to the SRAM macro inputs has
   been timed only on one data TCM bank (``make unit-timing UNIT=ldsp_dbank``),
   with 7.76 ns of setup slack and -0.12 ns of hold slack before any hold
@@ -144,6 +153,12 @@ Weaknesses found
   squash after it, for at most 30 cycles, because some issue checks expect a
   squash in the very next cycle. The commit checker and the model
   comparison stay on.
+- The accumulator read error flags of the MAC unit in E3 and C
+  (``vm_ace_e3``, ``vm_aue_e3``, ``vm_ace_c``, ``vm_aue_c``) are outside
+  the stage parity. The read returns the raw lanes, so a second upset that
+  clears the flag of a correctable read lets the raw lane commit silently.
+  The scalar and vector flags travel in issue's control pipe under its
+  parity.
 - Issue's own tag counter, scoreboard and E1 forward-control flops have no
   parity, so one upset there can pick a wrong operand silently. The campaign
   does not draw them.

@@ -1104,15 +1104,34 @@ bundle.
      - 1, 12, 1
      - from t + 2, 64-bit word index, held until the grant cycle
 
+Every read port of the flop files runs a SECDED decoder, and its syndrome
+and CE and UE flags travel with the bundle to C (from R, and from E2 for the
+accumulators). The vector file and the accumulators return the raw data bits
+of the word, without correction. A bundle that read a correctable word
+replays and reads the repaired word on its second pass, so a raw value
+reaches only work that the replay squashes. Vector and accumulator values
+are datapath operands of fixed latency, and none of them forms an address
+or decides a hold.
+
+The scalar file still returns the corrected word, because a raw base or
+index can send the first pass of a load or store to another address. There
+the access can hold in E1 for an older store or wait for a bank that the
+right address would not, and the wait adds to the replay cost that the
+specification bounds. C already ignores a bundle's data-read errors under a
+correctable operand error, and a correctable scalar register error already
+makes the data TCM keep every bank for the replay. Raw scalar reads
+therefore also need a flagged access that neither holds nor waits in E1.
+
 A flop file reads the repair word through a port it already has: port 0 of
 the scalar and vector files and the single port of the accumulators. R and
 E2 are empty in t + 2, so nothing else uses the port then. The address mux
 selects on the sequencer's request flop, so the R-stage and E2 read paths
 gain one 2:1 mux level and no new decoder. The vector file picks the granule
-and the accumulator file the lane among the port's decoders. The file writes
-the decoder's corrected data and check bits only when the read was
-correctable. A commit write to the same word would win, but C is empty in
-t + 2, and an injection in the same cycle flips the word after the repair.
+and the accumulator file the lane among the port's decoders, whose corrected
+words feed only this write. The file writes the corrected data and check
+bits only when the read was correctable. A commit write to the same word
+would win, but C is empty in t + 2, and an injection in the same cycle flips
+the word after the repair.
 
 TCM repairs wait in a two-entry queue in replay order, and only the head
 requests its bank, so one TCM repair is in flight at a time. A replay of a

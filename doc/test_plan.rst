@@ -860,6 +860,12 @@ Unit testbenches
      - read-out rounding, accumulate saturation, back-to-back chains, random
        operations with E1 holds and squashes, accumulator read errors,
        parity
+   * - ``dv/unit/vector``
+     - random vector ALU operations with E1 holds and squashes, and the five
+       read ports of the vector file under random writes and single and
+       double flips in every bit of a granule. A read must return the stored
+       bits, flipped ones included, with the flags and syndrome of the
+       granule
    * - ``dv/unit/secded``
      - the codec for K = 32, 40 and 64
    * - ``dv/unit/axi``, ``dv/unit/dma``

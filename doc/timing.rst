@@ -167,7 +167,9 @@ overlap check sits on the late load-store path inside the load-store unit.
 Slacks are in ns, and the logic depth of each worst path is given in
 parentheses. The scalar unit was timed again once the loop setup
 (``sc_loop_set_r``, ``sc_loop_cnt_r``) took the budget of the taken decision,
-which it had missed by 6.87 ns as an ordinary port.
+which it had missed by 6.87 ns as an ordinary port. The vector file and the
+accumulators were timed again once their read ports returned raw data, and
+the vector file with its decoded read select.
 
 .. list-table::
    :header-rows: 1
@@ -230,21 +232,21 @@ which it had missed by 6.87 ns as an ordinary port.
      - 0.54 (24)
      - -5.10 (25)
    * - ``ldsp_vrf``
-     - 71,318
-     - -5.99
+     - 76,992
+     - -5.57
      - 1,640
-     - 3.22 (36)
-     - 9.33 (29)
-     - 0.16 (22)
-     - -5.99 (29)
+     - 3.14 (34)
+     - 9.46 (28)
+     - 0.69 (17)
+     - -5.57 (23)
    * - ``ldsp_acc``
-     - 30,413
-     - -5.14
+     - 30,142
+     - -5.32
      - 784
-     - 3.44 (30)
-     - 9.35 (27)
-     - 0.76 (16)
-     - -5.14 (20)
+     - 3.13 (31)
+     - 9.29 (26)
+     - 0.67 (15)
+     - -5.32 (19)
    * - ``ldsp_vmac``
      - 54,102
      - -1.81
@@ -402,9 +404,11 @@ budgets, and in the core it breaks the rule that control leaves a flop:
 Ports whose budget does not match their use:
 
 - ``ldsp_srf``, ``ldsp_vrf`` and ``ldsp_acc``: a repair request or read
-  address to the read error flags (-5.10 ns, -5.99 ns and -5.14 ns). The
+  address to the read error flags (-5.10 ns, -5.57 ns and -5.32 ns). The
   scalar file has a split of its own for the R read, but the vector file and
-  the accumulators are timed as ordinary ports.
+  the accumulators are timed as ordinary ports. The read data of the vector
+  file and the accumulators bypasses the decoder, so only the flags and the
+  syndrome carry its depth.
 - ``ldsp_commit``: 1,665 of its 1,773 failing endpoints, among them
   ``iss_pc_c`` to ``cm_trc_next_pc`` (-5.77 ns), are outputs of the commit
   trace, which only the testbench reads and ``make synth`` removes.

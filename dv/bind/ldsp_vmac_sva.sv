@@ -11,7 +11,7 @@ module ldsp_vmac_sva (
     input logic             reads_e3,
     input logic             adds_e3,
     input logic [     15:0] active_e3,
-    input logic             read_ue_e3,
+    input logic             read_err_e3,
     input logic [16*40-1:0] addend_e3,
     input logic             vm_v_c,
     input logic             vm_awr_c,
@@ -50,7 +50,7 @@ module ldsp_vmac_sva (
 
   // ADDEND
   // Lanes that the operation replaces are left out, and so is a read with an
-  // uncorrectable error, because that bundle traps.
+  // error. The file returns raw lanes, and that bundle replays or traps.
   logic [15:0] lane_used;
   logic [15:0] lane_match;
 
@@ -63,7 +63,7 @@ module ldsp_vmac_sva (
 
   a_addend_architectural :
   assert property (@(posedge clk) disable iff (!rst_n || cm_squash)
-    vm_v_e3 && !read_ue_e3 |-> ((lane_used & ~lane_match) == 16'd0));
+    vm_v_e3 && !read_err_e3 |-> ((lane_used & ~lane_match) == 16'd0));
 
   // COMMIT
   a_acc_write_needs_commit :
@@ -109,7 +109,7 @@ bind ldsp_vmac ldsp_vmac_sva u_vmac_sva (
     .reads_e3     (vm_ctl_e3[CTL_RD]),
     .adds_e3      (vm_ctl_e3[CTL_ADD]),
     .active_e3    (vm_active_e3),
-    .read_ue_e3   (vm_aue_e3),
+    .read_err_e3  (vm_ace_e3 || vm_aue_e3),
     .addend_e3    (addend_e3),
     .vm_v_c       (vm_v_c),
     .vm_awr_c     (vm_awr_c),

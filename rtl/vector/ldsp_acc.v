@@ -37,14 +37,16 @@ module ldsp_acc (
 
   // REPAIR PORT
   // The repair borrows the read port in the cycle after a replay, when E2 is
-  // empty, and picks its lane from the sixteen decoders.
+  // empty, and picks its lane from the sixteen decoders. The read itself
+  // returns the raw lanes, so the corrected lanes feed only the repair write.
   wire [LDSP_ACC_IDX_W-1:0] read_addr = rp_acc_req ? rp_acc_idx[5:4] : acc_raddr;
+  wire [LDSP_LANES*LDSP_ACC_W-1:0] read_fixed;
   wire [LDSP_LANES*LDSP_CHK40_W-1:0] read_check;
   wire [3:0] repair_lane = rp_acc_idx[3:0];
   wire repair_we = rp_acc_req && acc_rce[repair_lane] && !acc_rue[repair_lane];
   wire [LDSP_ACC_CODE_W-1:0] repair_code = {
     read_check[repair_lane*LDSP_CHK40_W+:LDSP_CHK40_W],
-    acc_rdata[repair_lane*LDSP_ACC_W+:LDSP_ACC_W]
+    read_fixed[repair_lane*LDSP_ACC_W+:LDSP_ACC_W]
   };
 
   // WRITE
@@ -95,6 +97,7 @@ module ldsp_acc (
       wire [LDSP_ACC_CODE_W-1:0] read_word;
 
       assign read_word = acc_mem_q[{read_addr, gl[3:0]}];
+      assign acc_rdata[gl*LDSP_ACC_W+:LDSP_ACC_W] = read_word[LDSP_ACC_W-1:0];
 
       ldsp_secded_enc #(
           .K(LDSP_ACC_W)
@@ -112,7 +115,7 @@ module ldsp_acc (
           .syn_o  (acc_rsyn[gl*LDSP_CHK40_W+:LDSP_CHK40_W]),
           .ce_o   (acc_rce[gl]),
           .ue_o   (acc_rue[gl]),
-          .data_o (acc_rdata[gl*LDSP_ACC_W+:LDSP_ACC_W]),
+          .data_o (read_fixed[gl*LDSP_ACC_W+:LDSP_ACC_W]),
           .check_o(read_check[gl*LDSP_CHK40_W+:LDSP_CHK40_W])
       );
     end

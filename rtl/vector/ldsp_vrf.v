@@ -44,8 +44,10 @@ module ldsp_vrf (
   wire [LDSP_VREG_IDX_W-1:0] port0_addr = rp_vrf_req ? rp_vrf_idx[6:3] :
       vrf_raddr[LDSP_VREG_IDX_W-1:0];
 
-  // Only port 0 writes its corrected check bits back, for the repair.
+  // Reads return the raw data bits. Only port 0 forms the corrected granule,
+  // for the repair write, and the other decoders give the flags alone.
   /* verilator lint_off UNUSEDSIGNAL */
+  wire [READ_PORTS*LDSP_VLEN-1:0] read_fixed;
   wire [READ_PORTS*LDSP_GRANULES*LDSP_CHK32_W-1:0] read_check;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -55,7 +57,7 @@ module ldsp_vrf (
   wire repair_we = rp_vrf_req && port0_ce[repair_gran] && !port0_ue[repair_gran];
   wire [CODE_W-1:0] repair_code = {
     read_check[repair_gran*LDSP_CHK32_W+:LDSP_CHK32_W],
-    vrf_rdata[repair_gran*LDSP_DWORD_W+:LDSP_DWORD_W]
+    read_fixed[repair_gran*LDSP_DWORD_W+:LDSP_DWORD_W]
   };
 
   // WRITE SELECT
@@ -126,16 +128,38 @@ module ldsp_vrf (
   endgenerate
 
   // DECODE ON READ
+  // Each port decodes its index to one select per register, and a granule is
+  // an AND-OR over the sixteen registers, so no index bit steers a mux tree.
   generate
     for (gp = 0; gp < READ_PORTS; gp = gp + 1) begin : g_rport
-      for (gg = 0; gg < LDSP_GRANULES; gg = gg + 1) begin : g_gran
-        wire [CODE_W-1:0] read_word;
+      wire [LDSP_VREG_IDX_W-1:0] addr;
+      reg [LDSP_NVREG-1:0] select;
+      integer entry;
 
-        if (gp == 0) begin : g_shared
-          assign read_word = vrf_mem_q[{port0_addr, gg[2:0]}];
-        end else begin : g_own
-          assign read_word = vrf_mem_q[{vrf_raddr[gp*LDSP_VREG_IDX_W+:LDSP_VREG_IDX_W], gg[2:0]}];
+      if (gp == 0) begin : g_shared
+        assign addr = port0_addr;
+      end else begin : g_own
+        assign addr = vrf_raddr[gp*LDSP_VREG_IDX_W+:LDSP_VREG_IDX_W];
+      end
+
+      always @* begin
+        for (entry = 0; entry < LDSP_NVREG; entry = entry + 1) begin
+          select[entry] = (addr == entry[LDSP_VREG_IDX_W-1:0]);
         end
+      end
+
+      for (gg = 0; gg < LDSP_GRANULES; gg = gg + 1) begin : g_gran
+        reg [CODE_W-1:0] read_word;
+        integer word;
+
+        always @* begin
+          read_word = {CODE_W{1'b0}};
+          for (word = 0; word < LDSP_NVREG; word = word + 1) begin
+            read_word = read_word | (vrf_mem_q[word*LDSP_GRANULES+gg] & {CODE_W{select[word]}});
+          end
+        end
+
+        assign vrf_rdata[gp*LDSP_VLEN+gg*LDSP_DWORD_W+:LDSP_DWORD_W] = read_word[LDSP_DWORD_W-1:0];
 
         ldsp_secded_dec #(
             .K(LDSP_DWORD_W)
@@ -145,7 +169,7 @@ module ldsp_vrf (
             .syn_o  (vrf_rsyn[(gp*LDSP_GRANULES+gg)*LDSP_CHK32_W+:LDSP_CHK32_W]),
             .ce_o   (vrf_rce[gp*LDSP_GRANULES+gg]),
             .ue_o   (vrf_rue[gp*LDSP_GRANULES+gg]),
-            .data_o (vrf_rdata[gp*LDSP_VLEN+gg*LDSP_DWORD_W+:LDSP_DWORD_W]),
+            .data_o (read_fixed[gp*LDSP_VLEN+gg*LDSP_DWORD_W+:LDSP_DWORD_W]),
             .check_o(read_check[(gp*LDSP_GRANULES+gg)*LDSP_CHK32_W+:LDSP_CHK32_W])
         );
       end

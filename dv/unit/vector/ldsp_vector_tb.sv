@@ -373,13 +373,23 @@ module ldsp_vector_tb;
     return (bit_index < 32) ? column32(bit_index) : 7'(1 << (bit_index - 32));
   endfunction
 
-  task automatic vrf_check_reads(int flip_reg, int flip_gran, bit expect_ue, logic [6:0] syndrome);
+  function automatic logic [31:0] data_flip(int bit_index);
+    return (bit_index < 32) ? 32'(1) << bit_index : 32'h0;
+  endfunction
+
+  // Reads return the stored data bits, flipped ones included, and only flag
+  // the error.
+  task automatic vrf_check_reads(int flip_reg, int flip_gran, bit expect_ue, logic [6:0] syndrome,
+                                 logic [31:0] flip_data);
     logic expected_ce;
     logic expected_ue;
+    logic [31:0] expected_data;
     for (int port = 0; port < 5; port++) begin
       for (int gran = 0; gran < 8; gran++) begin
         expected_ce = (vrf_raddr[port*4+:4] == 4'(flip_reg)) && (gran == flip_gran) && !expect_ue;
         expected_ue = (vrf_raddr[port*4+:4] == 4'(flip_reg)) && (gran == flip_gran) && expect_ue;
+        expected_data = vrf_model[vrf_raddr[port*4+:4]][gran*32+:32] ^
+            ((expected_ce || expected_ue) ? flip_data : 32'h0);
         checks++;
         if (vrf_rce[port*8+gran] !== expected_ce || vrf_rue[port*8+gran] !== expected_ue) begin
           fail($sformatf(
@@ -396,15 +406,14 @@ module ldsp_vector_tb;
                "vrf port %0d syndrome %h expected %h", port, vrf_rsyn[(port*8+gran)*7+:7], syndrome
                ));
         end
-        if (!expected_ue &&
-            vrf_rdata[port*256+gran*32+:32] !== vrf_model[vrf_raddr[port*4+:4]][gran*32+:32]) begin
+        if (vrf_rdata[port*256+gran*32+:32] !== expected_data) begin
           fail($sformatf(
                "vrf port %0d reg %0d granule %0d data %h expected %h",
                port,
                vrf_raddr[port*4+:4],
                gran,
                vrf_rdata[port*256+gran*32+:32],
-               vrf_model[vrf_raddr[port*4+:4]][gran*32+:32]
+               expected_data
                ));
         end
       end
@@ -417,6 +426,7 @@ module ldsp_vector_tb;
     int bit_a;
     int bit_b;
     int gran;
+    logic [31:0] flips;
 
     // Reset state and random writes on both ports
     for (int index = 0; index < 16; index++) vrf_model[index] = '0;
@@ -425,7 +435,7 @@ module ldsp_vector_tb;
       cycles++;
       for (int port = 0; port < 5; port++) vrf_raddr[port*4+:4] = 4'($urandom_range(0, 15));
       #1;
-      vrf_check_reads(-1, -1, 0, '0);
+      vrf_check_reads(-1, -1, 0, '0, '0);
       vrf_we = 2'($urandom);
       vrf_waddr = 8'($urandom);
       if ($urandom_range(0, 9) == 0) vrf_waddr[7:4] = vrf_waddr[3:0];
@@ -448,7 +458,7 @@ module ldsp_vector_tb;
       for (int port = 0; port < 5; port++) vrf_raddr[port*4+:4] = 4'($urandom_range(0, 15));
       vrf_raddr[(bit_index%5)*4+:4] = 4'(reg_a);
       #1;
-      vrf_check_reads(reg_a, gran, 0, code_column(bit_index));
+      vrf_check_reads(reg_a, gran, 0, code_column(bit_index), data_flip(bit_index));
       u_vrf.vrf_mem_q[reg_a*8+gran][bit_index] = ~u_vrf.vrf_mem_q[reg_a*8+gran][bit_index];
     end
     for (int iteration = 0; iteration < 200; iteration++) begin
@@ -461,8 +471,9 @@ module ldsp_vector_tb;
       @(negedge clk);
       cycles++;
       for (int port = 0; port < 5; port++) vrf_raddr[port*4+:4] = 4'(reg_b);
+      flips = data_flip(bit_a) ^ data_flip(bit_b);
       #1;
-      vrf_check_reads(reg_b, gran, 1, code_column(bit_a) ^ code_column(bit_b));
+      vrf_check_reads(reg_b, gran, 1, code_column(bit_a) ^ code_column(bit_b), flips);
       u_vrf.vrf_mem_q[reg_b*8+gran][bit_a] = ~u_vrf.vrf_mem_q[reg_b*8+gran][bit_a];
       u_vrf.vrf_mem_q[reg_b*8+gran][bit_b] = ~u_vrf.vrf_mem_q[reg_b*8+gran][bit_b];
     end
