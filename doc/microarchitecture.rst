@@ -1110,8 +1110,9 @@ accumulators). The vector file and the accumulators return the raw data bits
 of the word, without correction. A bundle that read a correctable word
 replays and reads the repaired word on its second pass, so a raw value
 reaches only work that the replay squashes. Vector and accumulator values
-are datapath operands of fixed latency, and none of them forms an address
-or decides a hold.
+are datapath operands of fixed latency, so a raw one cannot delay the
+flagged bundle on its way to C. A younger bundle that takes a result of it
+through a forward is squashed with it.
 
 The scalar file still returns the corrected word, because a raw base or
 index can send the first pass of a load or store to another address. There
