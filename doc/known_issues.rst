@@ -28,8 +28,10 @@ Targets not met or not measured
   and ``dma_lost_q`` through 69 cells (-2.06 ns), because the decision for
   the next cycle waits for the grants of this cycle. The program TCM fetch
   grant (-4.31 ns) is a decision that leaves its unit in the cycle of its
-  inputs. ``cm_rev_more`` is decoded from every control word in C and goes
-  to the error counters (-6.76 ns). In decode the
+  inputs. The count of failing control words past the two report slots
+  now leaves commit from a flop, but the slots themselves
+  (``cm_rev_valid``, -2.63 ns) are still picked in C from the decode of
+  every control word and go to error control in that cycle. In decode the
   taken decision now ends at flops, because the front end stops on
   decode's registered full flag instead of its take, and decode misses only
   on the parity injection ``ij_index`` to ``dec_par_r`` (-2.20 ns). Fetch
@@ -95,18 +97,25 @@ Targets not met or not measured
   the classes, and the proportional draw gave the hold copies one run.
 - The unbounded proof of the data TCM arbiter (``ldsp_dtcm_arb`` task
   ``prove`` of ``make formal``) runs without upsets, and so without replays,
-  and passed in 198 s alone and in 1,047 s at a load of about 20 on 8
-  cores. The banks kept for a replayed
+  and passed in 224 s alone, 303 s at a load of about 12 and 1,047 s at a
+  load of about 20 on 8 cores. The banks kept for a replayed
   access are proved only by the bounded task, to depth 22 with replays,
   repairs, injections and correctable reads. An unbounded proof with replays
-  had not finished after 40 minutes.
+  had not finished after 40 minutes. With upsets the DMA wait bound is
+  proved only to that depth, and a bounded cover to depth 24 with the same
+  upset rules reaches waits of 4 to 11 cycles (11 at step 14). A
+  k-induction of the unbounded task (smtbmc, depths 12 and 20) fails on
+  the DMA wait bound from unreachable states of the bank holds, so no
+  lemma set for it exists yet.
 - ``make ci`` no longer meets the half hour it aims at. On a clean clone it
   took 2,266 s on 8 cores: the instrumented top-level tests took 1,502 s
   beside 1,585 s of mutants, after a 681 s build of the instrumented
-  testbench. The unbounded data TCM proof once ran past an hour in CI on a
-  loaded machine. It now runs on a model with the banks' code words cut
-  (198 s alone, 428 s in that run), and ``make formal`` gives each proof an
-  hour. A core
+  testbench. The unbounded data TCM proof ran past its hour in CI twice on
+  a loaded machine, the second time on the model with the banks' code words
+  cut, which took 428 s in the run above. ``make ci`` therefore runs that
+  proof first, beside the testbench build and the short checks only, and
+  starts the unit tests and the other proofs when it ends. ``make formal``
+  gives each proof an hour. A core
   token stands for one core, but a unit testbench build runs two compiler
   processes and a mutant copy of the top-level testbench four, so the
   machine is oversubscribed while they build.
