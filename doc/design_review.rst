@@ -722,3 +722,98 @@ failing case with it.
        nearest its number, and every row of these files still finds its
        own line.
      - ``dv/scripts/mutants.sh`` (row lookup)
+
+Plans reviewed and not built in full
+------------------------------------
+
+Two timing plans were reviewed and then built only in part or not at all,
+because their findings asked for more change than the plans gave. DR-76 to
+DR-79 came from the review of the plan that returns uncorrected data from
+the register-file read ports, of which only the vector file and accumulator
+part is built. DR-80 to DR-83 came from the review of the plan that lets
+the load-store unit ask for its banks in R before its overlap check ends,
+which is not built. The findings are kept here so that a later build starts
+from them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 37 8 30 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Disposition
+     - Covered by
+   * - DR-76
+     - An upset in the base register of a load sends the uncorrected address
+       to a word that the program never addressed, which can hold an
+       uncorrectable or a correctable error. Ranked first, that error would
+       trap the bundle or repair and log the wrong word.
+     - high
+     - Already handled for every read: C ignores a bundle's data-read
+       errors under a correctable operand error, and an operand error ranks
+       above the address exception.
+     - ``review_addr_reg_ce`` and ``replay_addr_reg``. ``rawread_load``
+       reaches the uncorrected address only once the scalar file drops its
+       correction.
+   * - DR-77
+     - An upset in the base or index of an access gives an uncorrected
+       address that overlaps an older store or meets DMA traffic, so the
+       access holds in E1 before C sees the error, and the correctable error
+       costs more than 12 cycles.
+     - high
+     - The scalar file keeps its correction in the read path. Dropping it
+       needs the load-store unit to stop holding and asking for banks for an
+       access with a flagged base or index. Not built, listed in
+       ``doc/known_issues.rst``. Vector and accumulator reads reach no
+       address, hold or bank request.
+     - not built
+   * - DR-78
+     - The replay keeps the banks of an uncorrected first pass, which can
+       differ from the banks of the replayed access.
+     - medium
+     - Already handled: a scalar-file error makes the data TCM keep every
+       bank for the replay.
+     - not built (the scalar file still corrects its reads)
+   * - DR-79
+     - A second upset clears the correctable flag of a read between the
+       read and C. With uncorrected data the bundle commits a wrong value,
+       where a corrected read would only lose a log entry.
+     - medium
+     - The scalar and vector read flags travel inside the stage parity of
+       issue, so the flip is caught. The accumulator flags in E3 and C of
+       the MAC unit are outside parity, and this needs two upsets in one
+       bundle's window, so it is listed as a weakness.
+     - not built for the accumulator flags
+   * - DR-80
+     - A misaligned or out-of-range load asks in R, wins its banks, does not
+       hold, and reads an aliased word in E1. Its data-read error then ranks
+       above the address exception.
+     - high
+     - Register the exception into E1 and leave it out of the E1 request,
+       the bank read enable and the late DMA and scrubber grants.
+     - not built
+   * - DR-81
+     - The plan clears the replay reservation on the E1 read, a cycle late,
+       so a younger access inside the kept banks takes the kept rank and a
+       DMA beat is refused a 17th time.
+     - medium
+     - Mask the kept set in each decision with the same-cycle core grant and
+       E1 request.
+     - not built
+   * - DR-82
+     - A blocked load asks in R and outranks the non-urgent drain of the
+       store it waits for, so its hold grows by a cycle, or by the length of
+       an R stall until the drain turns urgent.
+     - low
+     - Block the request from a flop that holds the previous R cycle's exact
+       block while the same bundle stays in R, or recount the affected tests.
+     - not built
+   * - DR-83
+     - The plan changes the architecture rule that a held access asks for no
+       banks, the interface specification of requests that meet and of the
+       replay reservation, and the bank-word Murphi model, and lists none of
+       them.
+     - low
+     - Change the three with the build, and rerun ``make model``.
+     - not built
