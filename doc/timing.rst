@@ -168,8 +168,9 @@ Slacks are in ns, and the logic depth of each worst path is given in
 parentheses. The scalar unit was timed again once the loop setup
 (``sc_loop_set_r``, ``sc_loop_cnt_r``) took the budget of the taken decision,
 which it had missed by 6.87 ns as an ordinary port, decode and fetch once
-the front end took its own take (see D take on the full flag), and the
-commit unit once the count of late control words left a flop (see Late
+the front end took its own take (see D take on the full flag), the APB
+slave once its write targets were decoded into flops (see APB slave), and
+the commit unit once the count of late control words left a flop (see Late
 control word count). The vector file and the accumulators were timed again
 once their read ports returned raw data, and the vector file with its
 decoded read select.
@@ -331,13 +332,13 @@ decoded read select.
      - 2.23 (12)
      - -1.92 (6)
    * - ``ldsp_apb``
-     - 1,176
-     - -2.89
-     - 7
-     - 6.76 (12)
-     - 13.68 (7)
-     - 3.78 (4)
-     - -2.89 (6)
+     - 1,258
+     - 4.39
+     - 0
+     - 6.95 (11)
+     - 13.90 (7)
+     - 4.39 (0)
+     - no path
    * - ``ldsp_axi``
      - 5,704
      - 2.66
@@ -1292,7 +1293,7 @@ Not done yet
   count, the uncorrected vector and accumulator reads) have not been
   placed.
 - Fourteen of the twenty units still fail ``make unit-timing``, by up to
-  5.99 ns (``ldsp_vrf``), although every flop-to-flop path meets the period. ``ldsp_apb``
+  5.57 ns (``ldsp_vrf``), although every flop-to-flop path meets the period. ``ldsp_apb``
   now meets every group. The late load-store path is 3.64 ns over its
   share in the load-store unit and 1.06 ns over it in the data TCM, and the
   decisions that leave a unit in the cycle of their inputs need RTL

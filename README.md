@@ -187,7 +187,7 @@ with it. Targets are the specification's.
 | Murphi, pipeline | no error within five minutes | 3,540,051 states, no error, 76 s | `make model` |
 | Standard cells after synthesis (SRAM macros excluded) | none set | 328,368 cells, 4.97 mm2 (325,218 cells and 4.90 mm2 before the control redesign) | `make synth` |
 | Setup slack at the slow corner, 64 MHz, after global placement | not negative | -20.52 ns, TNS -177,828 ns, on revision 8ae971e, against -20.16 ns on the control redesign (revision 90a10de), -26.68 ns after the first round of timing changes and -38.29 ns at first (`doc/timing.rst`) | `make pnr-place-timing` |
-| Unit timing of the twenty units, slow corner, no wires, unit port budgets | no negative slack | every flop-to-flop path meets, with 3.19 ns of slack or more; paths that cross a unit in one cycle still fail in fourteen units (`ldsp_apb` now meets every budget), worst -5.99 ns in `ldsp_vrf` (`doc/timing.rst`) | `make unit-timing` |
+| Unit timing of the twenty units, slow corner, no wires, unit port budgets | no negative slack | every flop-to-flop path meets, with 3.19 ns of slack or more; paths that cross a unit in one cycle still fail in fourteen units (`ldsp_apb` now meets every budget), worst -5.57 ns in `ldsp_vrf` (`doc/timing.rst`) | `make unit-timing` |
 | Unit layout, every net routed, no DRC violation, no negative setup or hold slack at both corners | every unit | `ldsp_axi`: 0 unrouted nets, 0 DRC violations, setup +1.06 ns slow and +3.25 ns fast, hold +0.40 ns slow and +0.02 ns fast, with 6.0 ns on the AXI ports instead of the 6.25 ns of the core port budget. `ldsp_apb`, `ldsp_sync`, `ldsp_repair` and `ldsp_scrub` also meet every figure. `ldsp_inject` is routed clean but misses setup by 2.16 ns, `ldsp_errctl` was stopped in detailed routing, and the other 13 unit runs were not made (`doc/timing.rst`) | `make pnr`, `make pnr-report` |
 | Control outputs after reset from X, SG13G2 netlist in Icarus | every control output known | every control output known from the first cycle after reset through 400 idle cycles, on the netlist of the redesigned core | `make gate-sim` |
 | One top-level test on the SG13G2 netlist | passes | `kernel_dot` passes on the flattened netlist in Verilator in 21,421 cycles, the same count as the same harness on the RTL, with the data TCM read over AXI and compared against NumPy and the model. `kernel_fir` and `kernel_fft` passed on the netlist of the revision before the reset fixes. Not rerun after the control redesign | `make gate-sim` |
