@@ -110,15 +110,15 @@ Targets not met or not measured
   k-induction of the unbounded task (smtbmc, depths 12 and 20) fails on
   the DMA wait bound from unreachable states of the bank holds, so no
   lemma set for it exists yet.
-- ``make ci`` no longer meets the half hour it aims at. On a clean clone it
-  took 2,266 s on 8 cores: the instrumented top-level tests took 1,502 s
-  beside 1,585 s of mutants, after a 681 s build of the instrumented
+- ``make ci`` takes just over the half hour it aims at. On a clean clone
+  it took 1,816 s on 8 cores: the instrumented top-level tests took 1,163 s
+  beside 1,121 s of mutants, after a 630 s build of the instrumented
   testbench. The unbounded data TCM proof ran past its hour in CI twice on
   a loaded machine, the second time on the model with the banks' code words
-  cut, which took 428 s in the run above. ``make ci`` therefore runs that
-  proof first, beside the testbench build and the short checks only, and
-  starts the unit tests and the other proofs when it ends. ``make formal``
-  gives each proof an hour. A core
+  cut, which had taken 428 s in a run here. ``make ci`` therefore runs that
+  proof first, beside the testbench build and the short checks only (191 s
+  in the run above), and starts the unit tests and the other proofs when it
+  ends. ``make formal`` gives each proof an hour. A core
   token stands for one core, but a unit testbench build runs two compiler
   processes and a mutant copy of the top-level testbench four, so the
   machine is oversubscribed while they build.

@@ -176,8 +176,8 @@ with it. Targets are the specification's.
 | Latches, loops, undriven or multiply driven nets | none | none | `make elab` |
 | Flops reset from `rst_n` without passing a flop, in the input cone of an SRAM macro | none | none (458 before the core reset came from a two-flop copy of `rst_n`) | `make elab` |
 | One-line RTL mutants killed | every joined row, at most two waived | 30 rows run (15 control, 15 data) and 2 waived: 28 killed by their named tests and 2 proved equivalent, row 2 with eqy and row 37 (a reset value of the E1 bank set) by a SymbiYosys induction step from the states that reset leads to, with the base argued. Rows 10 and 06 left the table when their lines were rewritten, and rows 38 and 39 were drawn in their places. Row 39 was drawn again when its line left the APB slave (`doc/test_plan.rst`) | `make mutants` (in `make ci`) |
-| RTL lines hit under `rtl/`, top-level and unit tests | at least 90 % | 100.0 % of 2,148, in the CI run of commit 0b110c8 | `make coverage` (in `make ci`) |
-| RTL branches hit under `rtl/` | at least 90 % | 97.1 % of 5,107, in the same run | `make coverage` (in `make ci`) |
+| RTL lines hit under `rtl/`, top-level and unit tests | at least 90 % | 100.0 % of 2,162, in the CI run of commit d06beb8 | `make coverage` (in `make ci`) |
+| RTL branches hit under `rtl/` | at least 90 % | 97.2 % of 5,135, in the same run | `make coverage` (in `make ci`) |
 | Test-plan cover-point bins hit | every bin hit or waived with its reason | 528 of 529 hit. `cg_dtcm_arbiter.cp_core_hold` (a core E1 access on a bank held by a read-modify-write) is waived, because the bank decision a cycle ahead keeps the core off a held bank | `make coverage` (in `make ci`) |
 | Data TCM arbiter: one grant per bank, whole core and drain grants, held bank kept, no DMA beat refused more than 16 times, a replayed access on its kept banks never refused three times in a row | proved | unbounded proof without upsets and so without replays (224 s alone), bounded proof to depth 22 with replays, repairs, injections and correctable reads, both covers reached (a 3-cycle wait, a replayed access granted at its third request) | `make formal` |
 | Program TCM arbiter: the same for both line banks, and an overdue DMA beat served ahead of repair clients and injections | proved | unbounded proof without upsets (longest wait reached 2 cycles), bounded proof to depth 32 with replays, repairs, injections and correctable reads | `make formal` |
@@ -194,11 +194,12 @@ with it. Targets are the specification's.
 | Voted registers on the SG13G2 netlist | three flops per bit, one upset masked | each of the 20 voted registers of `dv/unit/tmr/ldsp_tmr_regs.txt` (store-buffer pointers and flags, 6 hold copies, 8 squash copies, the replay and repair requests) is three distinct flops per bit. The store-buffer flags, 84 flops, mask all six upsets in simulation of the netlist | `make tmr-netlist` |
 | One upset in one flop of a voted hold or squash copy, a replay or repair request, or a stage valid bit | ends identical to the model | every flop of the 8 squash copies and the replay and repair requests both ways (`tmr_squash_copies`, `tmr_replay_repair`), every flop of the 6 hold copies (`tmr_hold_copies`), 10 stage valid bits in a bubble and in a bundle, each caught as a parity error and refetched (`tmr_valid_bits`) | `make test` |
 
-`make ci` through `.ci/run`, on a clean clone of commit 0b110c8 with an empty
-home folder and `JOBS=8` on this 8-core machine, passed in 2,266 s (37.8 min):
-383 checks passed, none failed and no test is listed as a known failure. The
-instrumented top-level tests took 1,502 s beside 1,585 s of mutants, the nine
-proofs 545 s (the unbounded data TCM proof 428 s), coverage gave 100.0 % of
-2,148 lines and 97.1 % of 5,107 branches with 528 of 529 bins hit and the one
-waived, and the build folder peaked at 2,828 MB. The commits after it change
-only documents.
+`make ci` through `.ci/run`, on a clean clone of commit d06beb8 with an empty
+home folder and `JOBS=8` on this 8-core machine, passed in 1,816 s (30.3 min):
+391 checks passed, none failed and no test is listed as a known failure. The
+unbounded data TCM proof ran first in 191 s beside the testbench build, the
+instrumented top-level tests took 1,163 s beside 1,121 s of mutants (28
+killed, 2 equivalent, 2 waived), the other eight proofs 309 s, coverage gave
+100.0 % of 2,162 lines and 97.2 % of 5,135 branches with 528 of 529 bins hit
+and the one waived, and the build folder peaked at 2,248 MB. The commits
+after it change only documents.
