@@ -146,6 +146,20 @@ Tests that fail are listed here and in ``dv/tests/known_fail.list``.
 Weaknesses found
 ----------------
 
+- Every top-level test, the 100 campaign seeds of the list included, runs
+  with ``+verilator+seed+1``, so the random initial values of flops are
+  always the same. ``make campaign`` passes each run's own seed instead, and
+  on revision b000815 219 of seeds 1 to 300 stopped at a bound assertion
+  within the first 230 ns, before any upset. The same happens to
+  ``scalar_alu`` and ``kernel_fir`` with other simulator seeds: seeds 4, 6,
+  7 and 10 stop at ``a_hold_known_ahead`` at 230 ns, seed 5 at
+  ``p_replay_progress``, seed 8 at the program TCM DMA wait bound and seeds
+  11 to 13 at the data TCM DMA wait bound, all at 80 ns, while seeds 1, 2,
+  3 and 9 pass. With every initial value zero (``+verilator+rand+reset+0``)
+  seed 4 passes. The two flops of ``ldsp_reset_sync`` take no reset, so the
+  core can run for up to two edges on random state before its reset
+  asserts. Whether the checks or the design are wrong has not been worked
+  out, and the campaign was not rerun on this revision for this reason.
 - The cover point ``cg_dtcm_arbiter.cp_core_hold`` (a core E1 access on a
   bank held by a read-modify-write) can no longer be hit, because the bank
   decision is made a cycle ahead and keeps the core off a held bank. It is
